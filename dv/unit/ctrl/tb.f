@@ -1,0 +1,7 @@
+rtl/bm_pkg.sv
+rtl/bm_ctrl.sv
+dv/checkers/bm_ctrl_checker.sv
+dv/checkers/bm_ctrl_bind.sv
+dv/unit/ctrl/ctrl_if.sv
+dv/unit/ctrl/ctrl_tb_pkg.sv
+dv/unit/ctrl/tb_ctrl.sv
