@@ -1,0 +1,556 @@
+Blida-MEE interface specification
+=================================
+
+Blida-MEE sits between a system cache and an LPDDR5X memory controller on one
+128-bit AXI4 port. It encrypts and authenticates every 64-byte line of one
+programmable DRAM region, the protected region. A line is encrypted with
+AES-128 in counter mode under a split counter, a 48-bit major counter per
+4 KiB page and a 7-bit minor counter per line. Each line carries a 64-bit
+GMAC tag over its ciphertext. The counters are protected by an 8-ary
+integrity tree whose root never leaves the chip. Everything outside the
+region, and everything while protection is off, passes through unchanged.
+
+This document says what is seen at the ports and registers. It is the
+reference for the testbench and for the reference model. Where the RTL and
+this document disagree, this document decides which one is fixed.
+
+The scheme follows *Lightweight secure memory: security enhancement of
+RISC-V embedded microprocessors* (Computer Engineering and Science, 2021,
+sections 3 and 3.2 to 3.3) for the pad computed from key, address and
+counter while the access is in flight and for the counter cache. Key
+zeroization, the byte counters read low word first and the locked fault
+record follow the NXP LS1046A security engine documents (*NXP LS1046A SEC
+performance counters and fault registers*, section 3, and the security
+engine overview).
+
+Clock and reset
+---------------
+
+There is one clock, ``clk_i``, shared by both AXI ports, the APB port and the
+key port. The default build runs at 360 MHz. There is one reset domain.
+
+``rst_ni`` is asserted asynchronously and released synchronously inside the
+block. A reset returns every control register to its reset value, clears the
+keys, the round keys, the hash powers, the root, the metadata cache and all
+request state, and puts the block in bypass mode. Nothing written to the
+protected region before the reset can be read back afterwards, because the
+root and the keys are gone.
+
+While ``rst_ni`` is low, and in the first cycle after it rises, no port
+accepts a transfer. Every READY output, ``pready_o`` and ``key_ack_o`` are
+low, and every VALID output is low. From the second cycle after release
+every port works normally.
+
+The block forgets every transaction it had on its ports. The neighbours must
+therefore be reset with it. ``rst_ni`` may be asserted while transfers are
+in progress only together with the reset of the upstream master and the
+reset of the memory controller's AXI port. Otherwise it may be asserted only
+once both AXI ports have no transaction outstanding. The testbench follows
+the first rule for every reset it applies in mid-traffic.
+
+Ports
+-----
+
+Upstream AXI4 slave (``s_axi``), from the system cache:
+
+=====================  =====  ======  ==================================
+Signal                 Dir    Width   Notes
+=====================  =====  ======  ==================================
+s_axi_awvalid_i        in     1
+s_axi_awready_o        out    1       registered
+s_axi_awid_i           in     6
+s_axi_awaddr_i         in     40
+s_axi_awlen_i          in     8
+s_axi_awsize_i         in     3
+s_axi_awburst_i        in     2
+s_axi_awlock_i         in     1       forwarded on pass-through only
+s_axi_awcache_i        in     4       forwarded on pass-through only
+s_axi_awprot_i         in     3       forwarded on pass-through only
+s_axi_awqos_i          in     4       forwarded on pass-through only
+s_axi_wvalid_i         in     1
+s_axi_wready_o         out    1       registered
+s_axi_wdata_i          in     128
+s_axi_wstrb_i          in     16
+s_axi_wlast_i          in     1
+s_axi_bvalid_o         out    1
+s_axi_bready_i         in     1
+s_axi_bid_o            out    6
+s_axi_bresp_o          out    2
+s_axi_arvalid_i        in     1
+s_axi_arready_o        out    1       registered
+s_axi_arid_i           in     6
+s_axi_araddr_i         in     40
+s_axi_arlen_i          in     8
+s_axi_arsize_i         in     3
+s_axi_arburst_i        in     2
+s_axi_arlock_i         in     1       forwarded on pass-through only
+s_axi_arcache_i        in     4       forwarded on pass-through only
+s_axi_arprot_i         in     3       forwarded on pass-through only
+s_axi_arqos_i          in     4       forwarded on pass-through only
+s_axi_rvalid_o         out    1
+s_axi_rready_i         in     1
+s_axi_rid_o            out    6
+s_axi_rdata_o          out    128
+s_axi_rresp_o          out    2
+s_axi_rlast_o          out    1
+=====================  =====  ======  ==================================
+
+Downstream AXI4 master (``m_axi``), to the memory controller. It has the same
+signals with the ``m_axi_`` prefix, the directions reversed and 8-bit IDs
+(``m_axi_awid_o``, ``m_axi_bid_i``, ``m_axi_arid_o``, ``m_axi_rid_i``). Its
+AR, AW and W outputs are registered.
+
+APB4 register port:
+
+===========  =====  =====  ==========================================
+Signal       Dir    Width  Notes
+===========  =====  =====  ==========================================
+psel_i       in     1
+penable_i    in     1
+pwrite_i     in     1
+paddr_i      in     12     byte address of a 32-bit register
+pwdata_i     in     32
+pstrb_i      in     4
+pprot_i      in     3      ignored
+prdata_o     out    32
+pready_o     out    1      registered, every access takes one wait state
+pslverr_o    out    1
+===========  =====  =====  ==========================================
+
+Key port, security monitor and interrupt:
+
+===========  =====  =====  ==========================================
+Signal       Dir    Width  Notes
+===========  =====  =====  ==========================================
+key_valid_i  in     1      held with both keys until key_ack_o
+key_enc_i    in     128    encryption key, bits 127:120 are key byte 0
+key_mac_i    in     128    MAC key, bits 127:120 are key byte 0
+key_ack_o    out    1      one-cycle pulse that completes a load
+fail_i       in     1      level, asynchronous, synchronized inside
+irq_o        out    1      level, registered
+===========  =====  =====  ==========================================
+
+The build parameters are ``META_CACHE_KB`` (metadata cache size, 4 to 64,
+default 16) and ``NUM_READ_TRACKERS`` (8 to 32, default 32). They change
+capacity and performance, never behaviour at the ports.
+
+Address decode
+--------------
+
+The region has a base ``B`` and a size ``S = 2^s`` with ``s`` from 26
+(64 MiB) to 34 (16 GiB). ``B`` is aligned to ``S``. The metadata area starts
+at ``META_BASE``, which is 4 KiB aligned. Its size ``M`` is the sum of the
+MAC lines, the counter blocks and the tree levels given below, a little
+under ``S / 7``, and it must not overlap the region or run past the top of
+the 40-bit address space. An upstream access is classified by its
+start address:
+
+===========================  =================  ==========================
+Address                      Protected mode     Bypass mode, fail state
+===========================  =================  ==========================
+inside the region            protected access   pass-through (bypass),
+                                                SLVERR (fail state)
+inside the metadata area     SLVERR, no memory  pass-through
+                             access
+elsewhere                    pass-through       pass-through
+===========================  =================  ==========================
+
+Because AXI bursts do not cross a 4 KiB boundary, and the region and the
+metadata area are 4 KiB aligned, a burst lies wholly in one class.
+
+A pass-through access goes downstream unchanged except for its ID, and its
+response comes back unchanged. Any burst that AXI allows is passed through.
+
+Burst rule for protected accesses
+---------------------------------
+
+A protected access is served when every byte that the burst addresses lies in
+one 64-byte line. This covers INCR bursts of any size up to 16 bytes whose
+bytes stay in the line, narrow ones included, WRAP bursts whose wrap boundary
+(``(len + 1) * 2^size``) is at most 64 bytes, and FIXED bursts of one beat.
+
+Every other protected access is answered with SLVERR and causes no memory
+access. Examples are a FIXED burst of more than one beat, an INCR burst that
+leaves its line, a WRAP burst of 128 bytes and an access with ``size`` above 4.
+A refused read returns ``len + 1`` beats of zero data with SLVERR. A refused
+write accepts all of its W beats and then returns one SLVERR response.
+
+``AxLOCK`` is ignored for protected accesses, so an exclusive access to the
+region is answered OKAY, which tells the master that the exclusive access
+failed. ``AxCACHE``, ``AxPROT`` and ``AxQOS`` of protected accesses are not
+forwarded.
+
+A write is full when its strobes cover all 64 bytes of the line. Every other
+protected write is partial. A partial write is merged into the line's old
+plaintext, which the block reads, checks and decrypts first.
+
+Memory formats
+--------------
+
+All byte strings below are in AXI byte-lane order. Byte ``k`` of a beat is
+``DATA[8k+7:8k]``, and beat 0 of a line holds bytes 0 to 15 of the line. A
+word of a metadata line is one beat read as a little-endian 128-bit number,
+so bits 7:0 of word 0 are byte 0 of the line. The line address ``L`` is
+address bits 39:6 (34 bits). AES and GCM are used as in FIPS-197 and NIST
+SP 800-38D, with blocks written as byte strings.
+
+Keys
+  ``Kenc`` is ``key_enc_i`` and ``Kmac`` is ``key_mac_i``, each read as a
+  16-byte string whose byte 0 is bits 127:120.
+
+Pad seed
+  For block ``b`` (0 to 3) of line ``L`` under counter (``major``, ``minor``),
+  ``S_b = {L[33:0], major[47:0], minor[6:0], b[1:0], 37'b0}``, a 128-bit
+  value whose bits 127:120 are byte 0 of the AES input.
+
+Pad and ciphertext
+  ``P_b = AES-128(Kenc, S_b)``. Ciphertext byte ``k`` of beat ``b`` is
+  plaintext byte ``k`` XOR byte ``k`` of ``P_b``.
+
+Data tag
+  The first 8 bytes of the AES-GCM tag under ``Kmac`` with the 96-bit IV
+  ``{L[33:0], major[47:0], minor[6:0], 7'b0}`` (bits 95:88 being IV byte 0),
+  no plaintext, and the 64 ciphertext bytes of the line as additional
+  authenticated data.
+
+Node tag
+  For a metadata line at line address ``N`` on tree level ``v`` (0 for a
+  counter block, 1 to 7 for a tree node), let ``G`` be GHASH under
+  ``H = AES-128(Kmac, 0)`` of the 64 bytes of the line followed by the GCM
+  length block for 512 bits of additional data and no text. The node tag is
+  the first 8 bytes of ``AES-128(Kmac, G XOR {N[33:0], v[3:0], 90'b0})``.
+
+Tree entry
+  A 64-bit little-endian word, the node tag with bit 63 (bit 7 of tag byte 7)
+  set to 1. An all-zero entry means that the child has never been written.
+
+Counter block
+  64 bytes per page. Word 0 holds the major in bits 47:0 and minors 0 to 10
+  in bits 124:48, minor ``j`` at bit ``48 + 7j``. Word 1 holds minors 11 to
+  28, word 2 minors 29 to 46 and word 3 minors 47 to 63, minor ``j`` at bit
+  ``7(j - first)`` of its word. Unused bits are zero. Line ``j`` of a page is
+  address bits 11:6.
+
+MAC line
+  64 bytes holding the data tags of 8 consecutive lines. The tag of line
+  ``L`` is at bytes ``8j`` to ``8j + 7`` with ``j = L[2:0]``.
+
+Tree node
+  64 bytes holding 8 tree entries. The entry of child ``k`` is at bytes
+  ``8k`` to ``8k + 7``.
+
+As an example, take ``L = 0x0_0400_0001``, major 0 and minor 1. Block 2 has
+the seed ``{34'h0_0400_0001, 48'h0, 7'h01, 2'h2, 37'h0}``. The line's minor is
+minor 1 of its page's counter block, at bits 61:55 of word 0, and its tag is
+at bytes 8 to 15 of its MAC line.
+
+Metadata address map
+--------------------
+
+Let ``o`` be the byte offset of an address in the region (address minus
+``B``) and ``p = o >> 12`` its page. All addresses below are byte addresses.
+
+=============================  =============================================
+Item                           Address
+=============================  =============================================
+MAC line of offset ``o``       ``META_BASE + (o >> 9) * 64``, tag slot
+                               ``(o >> 6) & 7``
+counter block of page ``p``    ``META_BASE + S/8 + p * 64``
+first node of tree level ``k`` ``T_k = META_BASE + S/8 + S/64 + sum of the
+                               sizes of levels 1 to k-1``
+node ``n`` of level ``k``      ``T_k + n * 64``
+=============================  =============================================
+
+Level ``k`` (1 to ``D - 1``) holds ``S >> (12 + 3k)`` nodes of 64 bytes. Node
+``n`` of level ``k`` is the parent of nodes ``8n`` to ``8n + 7`` of level
+``k - 1``, level 0 being the counter blocks. The parent entry of node ``n``
+is entry ``n & 7`` of node ``n >> 3``. The tree depth is
+``D = ceil((s - 12) / 3)``. Level ``D`` is a single node, the root, which is
+held in registers and never written to memory.
+
+===  =====  =========  ================================  ============
+s    S      D          nodes on levels 1 .. D-1          root entries
+===  =====  =========  ================================  ============
+26   64M    5          2048, 256, 32, 4                  4
+27   128M   5          4096, 512, 64, 8                  8
+28   256M   6          8192, 1024, 128, 16, 2            2
+29   512M   6          16384, 2048, 256, 32, 4           4
+30   1G     6          32768, 4096, 512, 64, 8           8
+31   2G     7          65536, 8192, 1024, 128, 16, 2     2
+32   4G     7          ... , 4                           4
+33   8G     7          ... , 8                           8
+34   16G    8          ... , 2                           2
+===  =====  =========  ================================  ============
+
+So ``M = S/8 + S/64 + (sum of the level sizes)``. For ``s = 26`` that is
+9,586,944 bytes. ``M`` is below ``S * 37 / 256`` for every size, so software
+that reserves ``S * 37 / 256`` bytes is always safe.
+
+Unwritten lines and zero entries
+--------------------------------
+
+Protection starts from an empty region with no initialization sweep:
+
+* A counter block or tree node whose parent entry is zero has never been
+  written. It is not fetched and reads as all zero.
+* A line whose major and minor are both zero has never been written. A read
+  of it returns zero data with OKAY. A partial write merges into zeros.
+* A write always increments the minor before using it, so the first write of
+  a line uses minor 1.
+* Every root entry is zero when protection is enabled.
+
+Modes
+-----
+
+========== ======================================= ===============================================
+Mode       Entered by                              Behaviour
+========== ======================================= ===============================================
+Bypass     reset, or CTRL.BYPASS written to 1      every access is passed through; keys are zero
+                                                   until loaded
+Protected  CTRL.BYPASS written to 0 with a valid   region accesses are encrypted and authenticated;
+           configuration and fresh keys            the region reads as zero at first
+Fail       ``fail_i``, a fatal event, or a tamper  keys, round keys, hash powers and the root are
+           event with CTRL.FAIL_ON_TAMPER set      zeroized; the cache is invalidated without
+                                                   write-back; region accesses get SLVERR with zero
+                                                   data; pass-through continues; only reset leaves
+========== ======================================= ===============================================
+
+Entering protected mode. Software writes CTRL.BYPASS to 0. The block checks
+the configuration: ``s`` from 26 to 34, ``B`` aligned to ``S``,
+``META_BASE`` 4 KiB aligned, the metadata area not overlapping the region,
+and keys loaded since the last zeroization. If a check fails, the enable is
+refused. EVENTS.REFUSED and the matching REFUSE_REASON bits are set,
+CTRL.BYPASS reads 1 again and nothing else changes. Otherwise STATUS.CHANGING
+is set, no new AR or AW is accepted, and once every accepted request has its
+response the derived addresses are computed, the root is cleared, the mode
+becomes protected, STATUS.CHANGING clears, EVENTS.MODE_DONE is set and
+requests are accepted again.
+
+Leaving protected mode. Software writes CTRL.BYPASS to 1. No new AR or AW is
+accepted until every accepted request has its response and every downstream
+transaction the block issued itself has its response. The metadata cache, the
+eviction buffer, the miss registers and the walk state are then invalidated
+without write-back, the keys and everything derived from them are zeroized
+(STATUS.KEYS_READY clears), and bypass traffic is accepted again. Dirty
+metadata is dropped on purpose, because the next protected session starts
+from an empty region under new keys anyway.
+
+Keys. A load is offered by raising ``key_valid_i`` with both keys, which must
+stay stable until ``key_ack_o``. A load is acknowledged only in bypass mode.
+It replaces any keys loaded before. STATUS.KEYS_READY is set once both
+engines have derived their round keys and hash powers, and EVENTS.KEY_LOADED
+is set with it. A key pair serves one protected session only.
+
+The key manager must supply, at every load including the first after reset,
+an encryption key and a MAC key that have never been used before. The block
+cannot check this. Because the root restarts at zero, a key pair used in two
+sessions would give the same (key, address, major, minor) seed twice and
+would let old ciphertext and tags pass their check.
+
+A mode change waits for the drains above. While STATUS.CHANGING is set, a
+write to CTRL answers PSLVERR. Configuration registers can be written only
+in bypass mode with no change running. CTRL.BYPASS reads 0 from the write
+that starts an enable until the enable is refused or protection is left
+again. A key offered while the block is protected is held by the key
+manager and acknowledged once the block is back in bypass mode.
+
+Registers
+---------
+
+All registers are 32 bits wide. Every access takes one wait state, and
+PRDATA and PSLVERR are valid with PREADY. PSTRB applies byte by byte to
+writable registers. An access to an unmapped offset or to an address with
+bits 1:0 not zero, a write to a read-only register and a write to a
+configuration register outside bypass mode answer PSLVERR and change
+nothing.
+
+======  ==============  =====================  =================================================
+Offset  Name            Access                 Fields
+======  ==============  =====================  =================================================
+0x000   ID              RO                     0x424D0100
+0x004   CTRL            RW                     bit 0 BYPASS (reset 1), bit 1 FAIL_ON_TAMPER
+                                               (reset 0)
+0x008   STATUS          RO                     bits 1:0 MODE (0 bypass, 1 protected, 2 fail),
+                                               bit 2 KEYS_READY, bit 3 CHANGING, bit 4 IDLE
+0x00C   EVENTS          W1C                    bit 0 REFUSED, bit 1 FAULT, bit 2 FAIL,
+                                               bit 3 MODE_DONE, bit 4 KEY_LOADED
+0x010   IRQ_ENABLE      RW                     same bits as EVENTS (reset 0)
+0x014   REFUSE_REASON   RO                     bit 0 size out of range, bit 1 region base
+                                               misaligned, bit 2 metadata base misaligned or
+                                               overlapping, bit 3 keys not ready
+0x020   REGION_BASE_LO  RW in bypass           address bits 31:0
+0x024   REGION_BASE_HI  RW in bypass           bits 7:0 are address bits 39:32
+0x028   REGION_SIZE     RW in bypass           bits 5:0 are ``s`` (reset 26)
+0x030   META_BASE_LO    RW in bypass           address bits 31:0
+0x034   META_BASE_HI    RW in bypass           bits 7:0 are address bits 39:32
+0x040   FAULT_ADDR_LO   RO                     fault address bits 31:0
+0x044   FAULT_ADDR_HI   RO                     bits 7:0 are fault address bits 39:32
+0x048   FAULT_INFO      RO                     bit 0 VALID, bits 4:1 TYPE, bit 5 WRITE,
+                                               bits 11:6 ID, bits 15:12 LEVEL, bit 16 LOST
+0x050   DECRYPTED_LO    RO                     decrypted-byte counter bits 31:0
+0x054   DECRYPTED_HI    RO                     decrypted-byte counter bits 47:32
+0x058   VALIDATED_LO    RO                     validated-byte counter bits 31:0
+0x05C   VALIDATED_HI    RO                     validated-byte counter bits 47:32
+======  ==============  =====================  =================================================
+
+REFUSE_REASON is updated at every enable attempt. STATUS.IDLE is set when no
+request is outstanding and no background work runs. ``irq_o`` is the OR of
+``EVENTS & IRQ_ENABLE``.
+
+The fault record (FAULT_ADDR_LO, FAULT_ADDR_HI, FAULT_INFO) captures the
+first fault and then stays locked. Later faults only set LOST. Once software
+has read all three registers, in any order, the record is released: VALID and
+LOST clear and the next fault is captured. The fault types are 1 data tag
+mismatch, 2 downstream error on a data access, 3 downstream error on a
+metadata read, 4 downstream error on a metadata write-back, 5 tree node
+mismatch in a verify walk, 6 mismatch or read error in an update walk, 7 major
+counter wrap, 9 ``fail_i``. LEVEL is the tree level of a tree fault and zero
+otherwise. ID and WRITE belong to the upstream request, where there is one.
+
+The byte counters are 48 bits wide. Reading the low word captures the high
+word, and the high word register returns the captured value, so software
+reads the low word first. DECRYPTED adds 64 for every line that was read from
+memory, passed its tag check and was decrypted for an upstream read or a
+partial-write merge. VALIDATED adds 64 for every data line whose tag was
+compared, whether or not it matched, including the comparisons of page
+re-encryption. Both count only in protected mode and clear at reset.
+
+Ordering
+--------
+
+Requests meet on the same line, the same page, the same metadata line and
+the same AXI ID. The outcome in each case is given below. Where nothing is
+said, the order is free.
+
+Same line, protected
+  Requests to one line start in the order in which they were accepted. When
+  an AR and an AW complete their handshakes in the same cycle, the write is
+  ordered first.
+
+  A read behind a pending write to its line returns the plaintext of that
+  write (merged with the older contents for a partial write). The block may
+  serve it from the write's buffer once the write holds its complete merged
+  line, or let it wait for the write's downstream response and then read
+  memory. The two differ only in timing. If the write's downstream response
+  is an error, the read returns either the write's data or an error.
+
+  A write behind a pending read or write to its line waits until the older
+  request has its downstream response, and, for an older read, until that
+  read also has its counter and its stored tag. The younger write does not
+  touch the counter before that, so an older read always checks and decrypts
+  with the counter and tag its data was written under.
+
+  Reads to one line with no write between them proceed together.
+
+Same page under re-encryption
+  When a write finds its line's minor at 127, the page is blocked. Every
+  request to the page that has not yet read or incremented the page's counter
+  block is held, older ones included, and its downstream data read too. A
+  held read whose data read had already been issued discards that data and
+  reads the line again after the page is released. A write that overflows on
+  a page that is already waiting joins the held requests. The block waits for
+  the requests that had already read or incremented the counter block to
+  complete, under the same rule as a younger write above (downstream response,
+  counter and stored tag). It then re-encrypts every line of the page under
+  (major + 1, minor 0), writes the new counter block and releases the page.
+  Held requests then read the counter again, so the overflowing write uses
+  minor 1. A line that fails its tag check or gets a read error during
+  re-encryption is left unchanged in memory, ciphertext and tag, and the fault
+  is recorded. Later reads of that line fail their check under the new
+  counter and get SLVERR. One page is re-encrypted at a time.
+
+Same metadata line
+  At most one downstream write to a metadata line is outstanding. A fill of a
+  metadata line whose write-back is in flight is issued only after that
+  write's response, so a fill never reads stale memory. Two verify walks may
+  fetch the same tree node.
+
+Same AXI ID
+  Read responses with one ID leave in request order, and so do write
+  responses with one ID. Responses with different IDs leave in any order.
+  Read bursts are never interleaved on ``s_axi``. Pass-through and protected
+  requests with one ID keep this order between them.
+
+Different lines, different pages
+  The order is free.
+
+Every accepted request gets exactly one response: ``len + 1`` beats ending
+with RLAST for a read, one B for a write.
+
+Downstream traffic
+------------------
+
+The memory controller must keep the AXI ordering rules for one ID and must
+not interleave read data of different IDs (read interleaving depth one).
+
+Downstream IDs are assigned as follows.
+
+=======================  =============================  =======================
+Traffic                  Downstream ID                  Form
+=======================  =============================  =======================
+upstream data and        ``{2'b00, upstream ID}``       protected: one whole
+pass-through                                            line, INCR, len 3,
+                                                        size 4, all strobes
+metadata cache fills     ``{1'b1, 3'd0, miss index}``   whole line
+and write-backs          ``{1'b1, 3'd0, entry index}``
+tree engine              ``{1'b1, 3'd1, index}``        whole line
+re-encryption            ``{1'b1, 3'd2, index}``        whole line
+=======================  =============================  =======================
+
+Engine IDs are unique while outstanding. W beats follow the downstream AW
+order. RREADY is high whenever a read is outstanding, except for single
+cycles in which the MAC engine takes the multiplier for write or tree
+hashing (at most one cycle in eight), and except that the beats of a
+pass-through read follow the upstream RREADY. BREADY is high whenever a write
+is outstanding.
+
+Errors
+------
+
+====================================================  ====================================================
+Case                                                  Response
+====================================================  ====================================================
+burst outside the burst rule                          SLVERR, no memory access
+upstream access to the metadata area while protected  SLVERR, no memory access
+downstream error on a data read or write              the same response code upstream, fault recorded
+data tag mismatch                                     SLVERR with zero data, fault recorded, fail state if
+                                                      FAIL_ON_TAMPER is set
+tree node mismatch in a verify walk                   SLVERR for every request waiting on the walk, fault
+                                                      recorded with the level, fail state if
+                                                      FAIL_ON_TAMPER is set
+mismatch or downstream read error in an update walk   fault recorded, fail state
+downstream error on a metadata read                   SLVERR for the waiting requests, fault recorded
+downstream error on a metadata or tree write-back     fault recorded, fail state
+tag mismatch or read error during re-encryption       the line is left unchanged, fault recorded, fail
+                                                      state if FAIL_ON_TAMPER is set
+major counter would wrap                              fail state
+``fail_i`` asserted                                   fail state
+APB access to an unmapped or locked register          PSLVERR, no effect
+====================================================  ====================================================
+
+An error on a read returns SLVERR (or the downstream code) on every beat with
+zero data. A partial write whose old line fails its check or read gets SLVERR
+and changes nothing.
+
+In the fail state every request in flight gets exactly one response, with
+SLVERR and zero data for region accesses once their downstream transactions
+have completed, and every later region access gets SLVERR with zero data
+without a memory access.
+
+Performance
+-----------
+
+The figures below are targets of the default build, measured against a
+memory model with a 110-cycle average read latency.
+
+A counter hit is a read whose counter block and MAC line are both in the
+metadata cache when the read is accepted. Its added latency is the time from
+the upstream AR handshake to the upstream RLAST, minus the time from the
+first cycle in which the downstream AR is offered to the downstream RLAST.
+At the 99th percentile over 10,000 random reads it is at most 6 cycles.
+
+Sequential reads reach at least 80% of the upstream port's peak of one beat
+per cycle.
+
+After 16 idle cycles no register outside the control unit is enabled, and at
+25% random load the AES stage enables are active at most 35% of cycles.
