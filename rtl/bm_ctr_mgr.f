@@ -1,0 +1,3 @@
+rtl/bm_pkg.sv
+rtl/bm_rr_arb.sv
+rtl/bm_ctr_mgr.sv
