@@ -1,0 +1,22 @@
+// Reset synchronizer: asserts asynchronously, releases two clocks after rst_ni rises
+module bm_reset_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic test_mode_i,
+    output logic rst_no
+);
+
+  logic [1:0] release_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= '0;
+    end else begin
+      release_q <= {release_q[0], 1'b1};
+    end
+  end
+
+  // Scan drives the reset straight from the pin so it stays controllable
+  assign rst_no = test_mode_i ? rst_ni : release_q[1];
+
+endmodule
