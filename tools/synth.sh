@@ -1,0 +1,52 @@
+#!/usr/bin/env bash
+# Synthesis of one unit at the ASAP7 slow corner: synth.sh TOP FILE_LIST OUT_DIR
+set -euo pipefail
+
+top=$1
+file_list=$2
+out_dir=$3
+root=$(cd "$(dirname "$0")/.." && pwd)
+platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
+nldm=$platform/lib/NLDM
+
+# Standard cells first, since the first library sets the time unit, then the macros
+libs=()
+for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
+  libs+=(--lib "$nldm/asap7sc7p5t_$group")
+done
+for model in "$root"/dv/macros/fake*.sv; do
+  libs+=(--lib "$nldm/$(basename "$model" .sv).lib")
+done
+
+dont_use=()
+for pattern in '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'; do
+  dont_use+=(--dont-use "$pattern")
+done
+
+mkdir -p "$out_dir"
+set +e
+gatesyn --top "$top" "${libs[@]}" "${dont_use[@]}" --sdc "$root/syn/bm.sdc" --reset rst_ni \
+  --same-polarity --threads "$(nproc)" --stat "$out_dir/$top.stat" -o "$out_dir/$top.v" \
+  -f "$file_list" >"$out_dir/$top.log" 2>&1
+status=$?
+set -e
+
+result=$(grep -E 'FLOW-040' "$out_dir/$top.log" || true)
+if [[ $status -ne 0 || -z $result ]]; then
+  tail -n 20 "$out_dir/$top.log"
+  echo "$top: synthesis failed (log $out_dir/$top.log)"
+  exit 1
+fi
+
+cells=$(sed -nE 's/.*FLOW-040\] ([0-9]+) cells.*/\1/p' <<<"$result")
+if [[ $result =~ ([0-9]+)\ ps\ to\ spare ]]; then
+  slack=${BASH_REMATCH[1]}
+elif [[ $result =~ by\ ([0-9]+)\ ps ]]; then
+  slack=-${BASH_REMATCH[1]}
+else
+  slack=unknown
+fi
+echo "$top: $cells cells, worst setup slack $slack ps at 2780 ps (slow corner)"
+echo "${result#*\] }"
+[[ $slack != unknown && $slack -ge 0 ]]

@@ -1,0 +1,15 @@
+# Simulator, synthesis and equivalence bindings for the Makefile
+
+TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+
+# Simulator: tools/sim_run.sh BUILD_DIR TOP SEED FILE_LIST [C_FILES..] [-- ARGS..]
+SIM_RUN := $(TOOLS_DIR)/sim_run.sh
+
+# Design rule check on the whole design: tools/elab.sh TOP FILE_LIST LOG
+ELAB_RUN := $(TOOLS_DIR)/elab.sh
+
+# Synthesis of one unit at the slow corner: tools/synth.sh TOP FILE_LIST OUT_DIR
+SYNTH_RUN := $(TOOLS_DIR)/synth.sh
+
+SIM_VERSION = poppy --version
+SYNTH_VERSION = gatesyn --version
