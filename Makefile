@@ -1,0 +1,89 @@
+# Blida-MEE build, lint and test entry points
+
+include tools/tools.mk
+
+BUILD := build
+
+RTL_LISTS := $(if $(wildcard rtl/bm_top.f),rtl/bm_top.f,$(wildcard rtl/bm_*.f))
+LINT_WAIVERS := $(wildcard rtl/bm_lint_waivers.vlt)
+SYNTH_UNITS := bm_pad_engine bm_mac_engine
+MODELS := $(wildcard model/*.m)
+
+.PHONY: all lint test elab synth-units synth model mutants clean
+
+all: lint test elab
+
+lint:
+	@test -n "$(RTL_LISTS)" || { echo "lint: no file list in rtl/"; exit 1; }
+	@mkdir -p $(BUILD)/lint
+	@status=0; \
+	for list in $(RTL_LISTS); do \
+	  top=$$(basename $$list .f); \
+	  if verilator --lint-only -Wall $(LINT_WAIVERS) -f $$list --top-module $$top \
+	      -Mdir $(BUILD)/lint/$$top > $(BUILD)/lint/$$top.verilator.log 2>&1; then \
+	    echo "PASS   verilator $$top"; \
+	  else \
+	    grep -E '^%(Warning|Error)' $(BUILD)/lint/$$top.verilator.log; \
+	    echo "FAIL   verilator $$top"; status=1; \
+	  fi; \
+	  if slang -q -f $$list --top $$top > $(BUILD)/lint/$$top.slang.log 2>&1 && \
+	      ! grep -q 'warning:' $(BUILD)/lint/$$top.slang.log; then \
+	    echo "PASS   slang $$top"; \
+	  else \
+	    cat $(BUILD)/lint/$$top.slang.log; \
+	    echo "FAIL   slang $$top"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+test:
+	@SIM_RUN=$(SIM_RUN) scripts/run_tests.sh
+
+elab:
+	@test -n "$(RTL_LISTS)" || { echo "elab: no file list in rtl/"; exit 1; }
+	@mkdir -p $(BUILD)/elab
+	@status=0; \
+	for list in $(RTL_LISTS); do \
+	  top=$$(basename $$list .f); \
+	  if $(ELAB_RUN) $$top $$list > $(BUILD)/elab/$$top.log 2>&1; then \
+	    echo "PASS   elab $$top"; \
+	  else \
+	    cat $(BUILD)/elab/$$top.log; \
+	    echo "FAIL   elab $$top"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+synth-units:
+	@status=0; \
+	for unit in $(SYNTH_UNITS); do \
+	  if [ -f rtl/$$unit.f ]; then \
+	    $(SYNTH_RUN) $$unit rtl/$$unit.f $(BUILD)/synth-units || status=1; \
+	  else \
+	    echo "$$unit: no rtl/$$unit.f"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+synth:
+	@test -f rtl/bm_top.f || { echo "synth: rtl/bm_top.f is missing"; exit 1; }
+	$(SYNTH_RUN) bm_top rtl/bm_top.f $(BUILD)/synth
+
+model:
+	@test -n "$(MODELS)" || { echo "model: no Murphi model in model/"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@status=0; \
+	for source in $(MODELS); do \
+	  name=$$(basename $$source .m); \
+	  echo "== $$name"; \
+	  rumur --output $(BUILD)/model/$$name.c $$source && \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread && \
+	  $(BUILD)/model/$$name || status=1; \
+	done; \
+	exit $$status
+
+mutants:
+	@SIM_RUN=$(SIM_RUN) scripts/mutant_ci.sh
+
+clean:
+	rm -rf $(BUILD)

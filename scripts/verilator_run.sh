@@ -1,0 +1,34 @@
+#!/usr/bin/env bash
+# Builds and runs one testbench in Verilator: verilator_run.sh BUILD_DIR TOP SEED FILE_LIST [C_FILES..] [-- ARGS..]
+set -euo pipefail
+
+build_dir=$1
+top=$2
+seed=$3
+file_list=$4
+shift 4
+
+c_files=()
+while [[ $# -gt 0 && $1 != -- ]]; do
+  c_files+=("$1")
+  shift
+done
+[[ ${1:-} == -- ]] && shift
+
+# Plusargs go to the run, everything else to the build
+build_args=()
+run_args=()
+for arg in "$@"; do
+  if [[ $arg == +* ]]; then
+    run_args+=("$arg")
+  else
+    build_args+=("$arg")
+  fi
+done
+
+svdpi_dir=$(verilator --getenv VERILATOR_ROOT)/include/vltstd
+rm -rf "$build_dir"
+verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j 2 \
+  -f "$file_list" "${c_files[@]}" --top-module "$top" -Mdir "$build_dir" \
+  -CFLAGS "-O1 -I$svdpi_dir" -LDFLAGS -lcrypto "${build_args[@]}"
+"$build_dir/V$top" +verilator+seed+"$seed" "${run_args[@]}"

@@ -1,0 +1,28 @@
+# OpenROAD-flow-scripts design config, one unit or the whole default build
+# Use with DESIGN_NAME=bm_pad_engine (or any top with a list rtl/<top>.f); bm_top by default.
+
+BM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export DESIGN_NAME ?= bm_top
+export DESIGN_NICKNAME = blida_mee_$(DESIGN_NAME)
+export PLATFORM = asap7
+
+export VERILOG_FILES = $(addprefix $(BM_ROOT)/,$(shell grep -v '^\s*\(\#\|$$\|+\)' $(BM_ROOT)/rtl/$(DESIGN_NAME).f))
+export SDC_FILE = $(BM_ROOT)/syn/bm.sdc
+
+# Macros that the RAM wrappers can place
+BM_MACROS = fakeram_256x128 fakeram_256x64 fakeram7_128x64 fakeram7_64x256 fakeram7_256x256 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(BM_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(BM_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
