@@ -25,7 +25,12 @@ OPERATORS = [
     ("xor-to-xnor", re.compile(r"(?<![~^])\^(?![~^])"), "~^"),
 ]
 
-CONTROL_WORDS = re.compile(r"\b(if|case|valid|ready|enable|state|busy|stall|count|load|zeroize)\w*|_valid|_ready|_enable")
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|ready|enable|state|busy|stall|count|load|zeroize|mode|bypass|accept|grant"
+    r"|hold|pop|push|take|free|pending|idle|last)\w*"
+    r"|_(valid|ready|enable|state|busy|mode|bypass|accept|grant|hold|pop|push|take|free|pending|idle|last)")
+# Reset branches are left alone: inverting them only tests that the design leaves reset at all
+RESET_LINE = re.compile(r"\bif \(!rst_ni\)")
 SKIP = re.compile(r"^\s*(//|module\b|import\b|localparam\b|parameter\b|input\b|output\b|`|typedef\b|assert\b|\)|\()")
 
 
@@ -64,7 +69,7 @@ def main():
         path = ROOT / name
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             code = text.split("//")[0]
-            if not code.strip() or SKIP.match(code) or (name, str(number)) in taken:
+            if not code.strip() or SKIP.match(code) or RESET_LINE.search(code) or (name, str(number)) in taken:
                 continue
             if first_fault(code) is None:
                 continue
@@ -86,7 +91,9 @@ def main():
         for place in drawn:
             name, number = place.rsplit(":", 1)
             code = (ROOT / name).read_text().splitlines()[int(number) - 1].split("//")[0]
-            _, old, new = first_fault(code)
+            _, fragment, replacement = first_fault(code)
+            old = code.strip()
+            new = old.replace(fragment, replacement, 1)
             row = [f"M{next_id:03d}", args.unit, name, number, old, new, args.test, kind_of(code), ""]
             table.write("\t".join(row) + "\n")
             print("\t".join(row[:8]))

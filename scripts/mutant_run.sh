@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Applies one row of the mutant table to a copy of rtl/ and runs its killing test
-# Exit status: 0 killed, 1 survived, 2 no build, 3 line gone or bad row
+# Exit status: 0 killed, 1 survived, 2 no build, 3 line gone or bad row, 4 wall-clock time-out
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -91,9 +91,10 @@ case $runner in
     ;;
 esac
 
+# A wall-clock time-out is no kill; only the testbench's own cycle watchdog counts
 if [[ $status -eq 124 ]]; then
-  echo "$id: killed by timeout ($unit, $test)"
-  exit 0
+  echo "$id: timed out, not a kill ($unit, $test)"
+  exit 4
 fi
 if [[ $status -ne 0 ]] || ! grep -q '^PASS' "$log" || grep -q '^FAIL' "$log"; then
   reason="test failure"
