@@ -1,268 +1,119 @@
-// AES forward S-box
+// AES forward S-box computed in the tower field GF(((2^2)^2)^2) instead of a 256-entry table.
+// We map the byte into the tower basis, invert it there by reducing the GF(2^8) inverse to one
+// GF(2^4) inverse, which in turn reduces to a GF(2^2) square, then map back and apply the affine
+// transform. Zero has no inverse and comes out of the inversion as zero, as the S-box wants.
 module bm_aes_sbox (
     input  logic [7:0] in_i,
     output logic [7:0] out_o
 );
 
-  always_comb begin
-    case (in_i)
-      8'h00: out_o = 8'h63;
-      8'h01: out_o = 8'h7c;
-      8'h02: out_o = 8'h77;
-      8'h03: out_o = 8'h7b;
-      8'h04: out_o = 8'hf2;
-      8'h05: out_o = 8'h6b;
-      8'h06: out_o = 8'h6f;
-      8'h07: out_o = 8'hc5;
-      8'h08: out_o = 8'h30;
-      8'h09: out_o = 8'h01;
-      8'h0a: out_o = 8'h67;
-      8'h0b: out_o = 8'h2b;
-      8'h0c: out_o = 8'hfe;
-      8'h0d: out_o = 8'hd7;
-      8'h0e: out_o = 8'hab;
-      8'h0f: out_o = 8'h76;
-      8'h10: out_o = 8'hca;
-      8'h11: out_o = 8'h82;
-      8'h12: out_o = 8'hc9;
-      8'h13: out_o = 8'h7d;
-      8'h14: out_o = 8'hfa;
-      8'h15: out_o = 8'h59;
-      8'h16: out_o = 8'h47;
-      8'h17: out_o = 8'hf0;
-      8'h18: out_o = 8'had;
-      8'h19: out_o = 8'hd4;
-      8'h1a: out_o = 8'ha2;
-      8'h1b: out_o = 8'haf;
-      8'h1c: out_o = 8'h9c;
-      8'h1d: out_o = 8'ha4;
-      8'h1e: out_o = 8'h72;
-      8'h1f: out_o = 8'hc0;
-      8'h20: out_o = 8'hb7;
-      8'h21: out_o = 8'hfd;
-      8'h22: out_o = 8'h93;
-      8'h23: out_o = 8'h26;
-      8'h24: out_o = 8'h36;
-      8'h25: out_o = 8'h3f;
-      8'h26: out_o = 8'hf7;
-      8'h27: out_o = 8'hcc;
-      8'h28: out_o = 8'h34;
-      8'h29: out_o = 8'ha5;
-      8'h2a: out_o = 8'he5;
-      8'h2b: out_o = 8'hf1;
-      8'h2c: out_o = 8'h71;
-      8'h2d: out_o = 8'hd8;
-      8'h2e: out_o = 8'h31;
-      8'h2f: out_o = 8'h15;
-      8'h30: out_o = 8'h04;
-      8'h31: out_o = 8'hc7;
-      8'h32: out_o = 8'h23;
-      8'h33: out_o = 8'hc3;
-      8'h34: out_o = 8'h18;
-      8'h35: out_o = 8'h96;
-      8'h36: out_o = 8'h05;
-      8'h37: out_o = 8'h9a;
-      8'h38: out_o = 8'h07;
-      8'h39: out_o = 8'h12;
-      8'h3a: out_o = 8'h80;
-      8'h3b: out_o = 8'he2;
-      8'h3c: out_o = 8'heb;
-      8'h3d: out_o = 8'h27;
-      8'h3e: out_o = 8'hb2;
-      8'h3f: out_o = 8'h75;
-      8'h40: out_o = 8'h09;
-      8'h41: out_o = 8'h83;
-      8'h42: out_o = 8'h2c;
-      8'h43: out_o = 8'h1a;
-      8'h44: out_o = 8'h1b;
-      8'h45: out_o = 8'h6e;
-      8'h46: out_o = 8'h5a;
-      8'h47: out_o = 8'ha0;
-      8'h48: out_o = 8'h52;
-      8'h49: out_o = 8'h3b;
-      8'h4a: out_o = 8'hd6;
-      8'h4b: out_o = 8'hb3;
-      8'h4c: out_o = 8'h29;
-      8'h4d: out_o = 8'he3;
-      8'h4e: out_o = 8'h2f;
-      8'h4f: out_o = 8'h84;
-      8'h50: out_o = 8'h53;
-      8'h51: out_o = 8'hd1;
-      8'h52: out_o = 8'h00;
-      8'h53: out_o = 8'hed;
-      8'h54: out_o = 8'h20;
-      8'h55: out_o = 8'hfc;
-      8'h56: out_o = 8'hb1;
-      8'h57: out_o = 8'h5b;
-      8'h58: out_o = 8'h6a;
-      8'h59: out_o = 8'hcb;
-      8'h5a: out_o = 8'hbe;
-      8'h5b: out_o = 8'h39;
-      8'h5c: out_o = 8'h4a;
-      8'h5d: out_o = 8'h4c;
-      8'h5e: out_o = 8'h58;
-      8'h5f: out_o = 8'hcf;
-      8'h60: out_o = 8'hd0;
-      8'h61: out_o = 8'hef;
-      8'h62: out_o = 8'haa;
-      8'h63: out_o = 8'hfb;
-      8'h64: out_o = 8'h43;
-      8'h65: out_o = 8'h4d;
-      8'h66: out_o = 8'h33;
-      8'h67: out_o = 8'h85;
-      8'h68: out_o = 8'h45;
-      8'h69: out_o = 8'hf9;
-      8'h6a: out_o = 8'h02;
-      8'h6b: out_o = 8'h7f;
-      8'h6c: out_o = 8'h50;
-      8'h6d: out_o = 8'h3c;
-      8'h6e: out_o = 8'h9f;
-      8'h6f: out_o = 8'ha8;
-      8'h70: out_o = 8'h51;
-      8'h71: out_o = 8'ha3;
-      8'h72: out_o = 8'h40;
-      8'h73: out_o = 8'h8f;
-      8'h74: out_o = 8'h92;
-      8'h75: out_o = 8'h9d;
-      8'h76: out_o = 8'h38;
-      8'h77: out_o = 8'hf5;
-      8'h78: out_o = 8'hbc;
-      8'h79: out_o = 8'hb6;
-      8'h7a: out_o = 8'hda;
-      8'h7b: out_o = 8'h21;
-      8'h7c: out_o = 8'h10;
-      8'h7d: out_o = 8'hff;
-      8'h7e: out_o = 8'hf3;
-      8'h7f: out_o = 8'hd2;
-      8'h80: out_o = 8'hcd;
-      8'h81: out_o = 8'h0c;
-      8'h82: out_o = 8'h13;
-      8'h83: out_o = 8'hec;
-      8'h84: out_o = 8'h5f;
-      8'h85: out_o = 8'h97;
-      8'h86: out_o = 8'h44;
-      8'h87: out_o = 8'h17;
-      8'h88: out_o = 8'hc4;
-      8'h89: out_o = 8'ha7;
-      8'h8a: out_o = 8'h7e;
-      8'h8b: out_o = 8'h3d;
-      8'h8c: out_o = 8'h64;
-      8'h8d: out_o = 8'h5d;
-      8'h8e: out_o = 8'h19;
-      8'h8f: out_o = 8'h73;
-      8'h90: out_o = 8'h60;
-      8'h91: out_o = 8'h81;
-      8'h92: out_o = 8'h4f;
-      8'h93: out_o = 8'hdc;
-      8'h94: out_o = 8'h22;
-      8'h95: out_o = 8'h2a;
-      8'h96: out_o = 8'h90;
-      8'h97: out_o = 8'h88;
-      8'h98: out_o = 8'h46;
-      8'h99: out_o = 8'hee;
-      8'h9a: out_o = 8'hb8;
-      8'h9b: out_o = 8'h14;
-      8'h9c: out_o = 8'hde;
-      8'h9d: out_o = 8'h5e;
-      8'h9e: out_o = 8'h0b;
-      8'h9f: out_o = 8'hdb;
-      8'ha0: out_o = 8'he0;
-      8'ha1: out_o = 8'h32;
-      8'ha2: out_o = 8'h3a;
-      8'ha3: out_o = 8'h0a;
-      8'ha4: out_o = 8'h49;
-      8'ha5: out_o = 8'h06;
-      8'ha6: out_o = 8'h24;
-      8'ha7: out_o = 8'h5c;
-      8'ha8: out_o = 8'hc2;
-      8'ha9: out_o = 8'hd3;
-      8'haa: out_o = 8'hac;
-      8'hab: out_o = 8'h62;
-      8'hac: out_o = 8'h91;
-      8'had: out_o = 8'h95;
-      8'hae: out_o = 8'he4;
-      8'haf: out_o = 8'h79;
-      8'hb0: out_o = 8'he7;
-      8'hb1: out_o = 8'hc8;
-      8'hb2: out_o = 8'h37;
-      8'hb3: out_o = 8'h6d;
-      8'hb4: out_o = 8'h8d;
-      8'hb5: out_o = 8'hd5;
-      8'hb6: out_o = 8'h4e;
-      8'hb7: out_o = 8'ha9;
-      8'hb8: out_o = 8'h6c;
-      8'hb9: out_o = 8'h56;
-      8'hba: out_o = 8'hf4;
-      8'hbb: out_o = 8'hea;
-      8'hbc: out_o = 8'h65;
-      8'hbd: out_o = 8'h7a;
-      8'hbe: out_o = 8'hae;
-      8'hbf: out_o = 8'h08;
-      8'hc0: out_o = 8'hba;
-      8'hc1: out_o = 8'h78;
-      8'hc2: out_o = 8'h25;
-      8'hc3: out_o = 8'h2e;
-      8'hc4: out_o = 8'h1c;
-      8'hc5: out_o = 8'ha6;
-      8'hc6: out_o = 8'hb4;
-      8'hc7: out_o = 8'hc6;
-      8'hc8: out_o = 8'he8;
-      8'hc9: out_o = 8'hdd;
-      8'hca: out_o = 8'h74;
-      8'hcb: out_o = 8'h1f;
-      8'hcc: out_o = 8'h4b;
-      8'hcd: out_o = 8'hbd;
-      8'hce: out_o = 8'h8b;
-      8'hcf: out_o = 8'h8a;
-      8'hd0: out_o = 8'h70;
-      8'hd1: out_o = 8'h3e;
-      8'hd2: out_o = 8'hb5;
-      8'hd3: out_o = 8'h66;
-      8'hd4: out_o = 8'h48;
-      8'hd5: out_o = 8'h03;
-      8'hd6: out_o = 8'hf6;
-      8'hd7: out_o = 8'h0e;
-      8'hd8: out_o = 8'h61;
-      8'hd9: out_o = 8'h35;
-      8'hda: out_o = 8'h57;
-      8'hdb: out_o = 8'hb9;
-      8'hdc: out_o = 8'h86;
-      8'hdd: out_o = 8'hc1;
-      8'hde: out_o = 8'h1d;
-      8'hdf: out_o = 8'h9e;
-      8'he0: out_o = 8'he1;
-      8'he1: out_o = 8'hf8;
-      8'he2: out_o = 8'h98;
-      8'he3: out_o = 8'h11;
-      8'he4: out_o = 8'h69;
-      8'he5: out_o = 8'hd9;
-      8'he6: out_o = 8'h8e;
-      8'he7: out_o = 8'h94;
-      8'he8: out_o = 8'h9b;
-      8'he9: out_o = 8'h1e;
-      8'hea: out_o = 8'h87;
-      8'heb: out_o = 8'he9;
-      8'hec: out_o = 8'hce;
-      8'hed: out_o = 8'h55;
-      8'hee: out_o = 8'h28;
-      8'hef: out_o = 8'hdf;
-      8'hf0: out_o = 8'h8c;
-      8'hf1: out_o = 8'ha1;
-      8'hf2: out_o = 8'h89;
-      8'hf3: out_o = 8'h0d;
-      8'hf4: out_o = 8'hbf;
-      8'hf5: out_o = 8'he6;
-      8'hf6: out_o = 8'h42;
-      8'hf7: out_o = 8'h68;
-      8'hf8: out_o = 8'h41;
-      8'hf9: out_o = 8'h99;
-      8'hfa: out_o = 8'h2d;
-      8'hfb: out_o = 8'h0f;
-      8'hfc: out_o = 8'hb0;
-      8'hfd: out_o = 8'h54;
-      8'hfe: out_o = 8'hbb;
-      8'hff: out_o = 8'h16;
-    endcase
-  end
+  // Tower field: GF(2^2) over x^2+x+1, GF(2^4) over y^2+y+PHI, GF(2^8) over z^2+z+LAMBDA
+  localparam logic [1:0] PHI = 2'b10;
+  localparam logic [3:0] LAMBDA = 4'b1000;
+
+  // Bit maps, one row per output bit (row i gives bit i, its bit j picks input bit j).
+  // ISO_MAP takes the AES polynomial basis to the tower basis and ISO_INV_MAP brings it back.
+  localparam logic [7:0][7:0] ISO_MAP = {
+    8'b10100000,
+    8'b01111110,
+    8'b01110010,
+    8'b10100010,
+    8'b11001010,
+    8'b00100100,
+    8'b11000010,
+    8'b00000101
+  };
+  localparam logic [7:0][7:0] ISO_INV_MAP = {
+    8'b11101110,
+    8'b01111100,
+    8'b01101110,
+    8'b10100010,
+    8'b00001010,
+    8'b01101010,
+    8'b10010000,
+    8'b01101011
+  };
+  localparam logic [7:0][7:0] AFFINE_MAP = {
+    8'b11111000,
+    8'b01111100,
+    8'b00111110,
+    8'b00011111,
+    8'b10001111,
+    8'b11000111,
+    8'b11100011,
+    8'b11110001
+  };
+  localparam logic [7:0] AFFINE_CONST = 8'h63;
+
+  function automatic logic [7:0] map_bits(logic [7:0][7:0] matrix, logic [7:0] value);
+    logic [7:0] result;
+    for (int i = 0; i < 8; i++) begin
+      result[i] = ^(matrix[i] & value);
+    end
+    return result;
+  endfunction
+
+  // GF(2^2)
+  function automatic logic [1:0] gf4_mul(logic [1:0] a, logic [1:0] b);
+    logic high_product;
+    high_product = a[1] & b[1];
+    return {high_product ^ (a[1] & b[0]) ^ (a[0] & b[1]), high_product ^ (a[0] & b[0])};
+  endfunction
+
+  // Squaring is also the inverse in GF(2^2)
+  function automatic logic [1:0] gf4_square(logic [1:0] a);
+    return {a[1], a[1] ^ a[0]};
+  endfunction
+
+  // GF(2^4)
+  function automatic logic [3:0] gf16_mul(logic [3:0] a, logic [3:0] b);
+    logic [1:0] high_product;
+    logic [1:0] low_product;
+    logic [1:0] sum_product;
+    high_product = gf4_mul(a[3:2], b[3:2]);
+    low_product  = gf4_mul(a[1:0], b[1:0]);
+    sum_product  = gf4_mul(a[3:2] ^ a[1:0], b[3:2] ^ b[1:0]);
+    return {sum_product ^ low_product, gf4_mul(high_product, PHI) ^ low_product};
+  endfunction
+
+  function automatic logic [3:0] gf16_square(logic [3:0] a);
+    logic [1:0] high_square;
+    high_square = gf4_square(a[3:2]);
+    return {high_square, gf4_mul(high_square, PHI) ^ gf4_square(a[1:0])};
+  endfunction
+
+  function automatic logic [3:0] gf16_inverse(logic [3:0] a);
+    logic [1:0] norm;
+    logic [1:0] norm_inverse;
+    norm = gf4_mul(gf4_square(a[3:2]), PHI) ^ gf4_mul(a[3:2], a[1:0]) ^ gf4_square(a[1:0]);
+    norm_inverse = gf4_square(norm);
+    return {gf4_mul(a[3:2], norm_inverse), gf4_mul(a[3:2] ^ a[1:0], norm_inverse)};
+  endfunction
+
+  // GF(2^8) inversion
+  logic [7:0] tower_in;
+  logic [3:0] tower_high;
+  logic [3:0] tower_low;
+  logic [3:0] tower_high_term;
+  logic [3:0] tower_cross_term;
+  logic [3:0] tower_norm;
+  logic [3:0] tower_norm_inverse;
+  logic [7:0] tower_inverse;
+
+  assign tower_in = map_bits(ISO_MAP, in_i);
+  assign tower_high = tower_in[7:4];
+  assign tower_low = tower_in[3:0];
+
+  assign tower_high_term = gf16_mul(gf16_square(tower_high), LAMBDA);
+  assign tower_cross_term = gf16_mul(tower_high, tower_low);
+  assign tower_norm = tower_high_term ^ tower_cross_term ^ gf16_square(tower_low);
+  assign tower_norm_inverse = gf16_inverse(tower_norm);
+
+  assign tower_inverse = {
+    gf16_mul(tower_high, tower_norm_inverse), gf16_mul(tower_high ^ tower_low, tower_norm_inverse)
+  };
+
+  // Back to the AES basis, then affine
+  assign out_o = map_bits(AFFINE_MAP, map_bits(ISO_INV_MAP, tower_inverse)) ^ AFFINE_CONST;
 
 endmodule
