@@ -347,8 +347,11 @@ cannot check this. Because the root restarts at zero, a key pair used in two
 sessions would give the same (key, address, major, minor) seed twice and
 would let old ciphertext and tags pass their check.
 
-A mode change waits for the drains above. While STATUS.CHANGING is set, a
-write to CTRL answers PSLVERR. Configuration registers can be written only
+A mode change waits for the drains above. An AR or AW whose handshake
+completes up to two cycles after the cycle in which the CTRL write completes
+(PREADY high) may still be accepted, and is served in the old mode. No later
+AR or AW is accepted until the change completes. While STATUS.CHANGING is set,
+a write to CTRL answers PSLVERR. Configuration registers can be written only
 in bypass mode with no change running. CTRL.BYPASS reads 0 from the write
 that starts an enable until the enable is refused or protection is left
 again. A key offered while the block is protected is held by the key
@@ -497,8 +500,10 @@ tree engine              ``{1'b1, 3'd1, index}``        whole line
 re-encryption            ``{1'b1, 3'd2, index}``        whole line
 =======================  =============================  =======================
 
-Engine IDs are unique while outstanding. W beats follow the downstream AW
-order. RREADY is high whenever a read is outstanding, except for single
+Engine IDs are unique while outstanding. Protected data accesses and engine
+traffic carry AxLOCK 0, AxCACHE 0b0010 (normal, non-bufferable, so the
+write response comes from the memory), AxPROT 0b000 and AxQOS 0. W beats
+follow the downstream AW order. RREADY is high whenever a read is outstanding, except for single
 cycles in which the MAC engine takes the multiplier for write or tree
 hashing (at most one cycle in eight), and except that the beats of a
 pass-through read follow the upstream RREADY. BREADY is high whenever a write
@@ -529,8 +534,14 @@ APB access to an unmapped or locked register          PSLVERR, no effect
 ====================================================  ====================================================
 
 An error on a read returns SLVERR (or the downstream code) on every beat with
-zero data. A partial write whose old line fails its check or read gets SLVERR
-and changes nothing.
+zero data. A partial write whose old line fails its check, or whose read of
+the old line gets any error response, gets SLVERR and changes nothing. The
+downstream code is passed upstream only for the request's own data read or
+data write.
+
+After a protected write whose downstream write response is an error, a read
+of that line returns either that write's data or an error, until the line is
+written again with a full write.
 
 In the fail state every request in flight gets exactly one response, with
 SLVERR and zero data for region accesses once their downstream transactions
