@@ -72,6 +72,14 @@ package bm_pkg;
   localparam int unsigned NUM_ENG_SRCS = 3;
   localparam int unsigned ENG_INDEX_W = 4;
 
+  // Fault sources and busy inputs of control
+  localparam int unsigned FAULT_SRC_TRACKER = 0;
+  localparam int unsigned FAULT_SRC_CACHE = 1;
+  localparam int unsigned FAULT_SRC_TREE = 2;
+  localparam int unsigned FAULT_SRC_REENC = 3;
+  localparam int unsigned NUM_FAULT_SRCS = 4;
+  localparam int unsigned NUM_BUSY_SRCS = 8;
+
   // AES
   localparam int unsigned AES_ROUNDS = 10;
   localparam int unsigned AES_KEY_W = 128;
