@@ -460,7 +460,18 @@ Same page under re-encryption
   minor 1. A line that fails its tag check or gets a read error during
   re-encryption is left unchanged in memory, ciphertext and tag, and the fault
   is recorded. Later reads of that line fail their check under the new
-  counter and get SLVERR. One page is re-encrypted at a time.
+  counter and get SLVERR. One page is re-encrypted at a time, and a write that
+  overflows on another page while one is being re-encrypted is held until the
+  block is free.
+
+  A request counts as having used the counter block once a read has obtained
+  its counter or a write has incremented it. A partial write that has only
+  read the old counter for its merge has not, so when its page is blocked it
+  drops its merge and redoes it after the release, under the new major. If
+  the counter block itself fails its verification when the re-encryption
+  fetches it, the fault is recorded, the re-encryption is abandoned and the
+  page is released. The held requests then look the counter up again and get
+  SLVERR from the same failure.
 
 Same metadata line
   At most one downstream write to a metadata line is outstanding. A fill of a
