@@ -1,40 +1,72 @@
 // Control unit assertions, bound into bm_ctrl
 module bm_ctrl_checker
   import bm_pkg::*;
-(
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input logic                      psel_i,
-    input logic                      penable_i,
-    input logic                      pwrite_i,
-    input logic     [APB_ADDR_W-1:0] paddr_i,
-    input logic     [APB_DATA_W-1:0] pwdata_i,
-    input logic     [           3:0] pstrb_i,
-    input logic     [APB_DATA_W-1:0] prdata_o,
-    input logic                      pready_o,
-    input logic                      pslverr_o,
-    input logic                      key_valid_i,
-    input aes_key_t                  key_enc_i,
-    input aes_key_t                  key_mac_i,
-    input logic                      key_ack_o,
-    input logic                      irq_o,
-    input cfg_t                      ctrl_cfg_o,
-    input logic                      ctrl_trk_accept_o,
-    input logic                      trk_ctrl_idle_i,
-    input logic                      eng_ctrl_idle_i,
-    input logic                      ctrl_flush_o,
-    input logic                      ctrl_pad_key_load_o,
-    input aes_key_t                  ctrl_pad_key_o,
-    input logic                      ctrl_mac_key_load_o,
-    input aes_key_t                  ctrl_mac_key_o,
-    input logic                      ctrl_zeroize_o,
-    input logic                      pad_ctrl_key_ready_i,
-    input logic                      mac_ctrl_key_ready_i,
-    input logic                      mode_changing,
-    input logic                      keys_ready
+#(
+    parameter int unsigned FAULT_RECORD_W = 55,
+    parameter int unsigned COUNT_W = 42,
+    parameter int unsigned COUNT_HI_W = 16
+) (
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          psel_i,
+    input logic                          penable_i,
+    input logic                          pwrite_i,
+    input logic     [    APB_ADDR_W-1:0] paddr_i,
+    input logic     [    APB_DATA_W-1:0] pwdata_i,
+    input logic     [               3:0] pstrb_i,
+    input logic     [    APB_DATA_W-1:0] prdata_o,
+    input logic                          pready_o,
+    input logic                          pslverr_o,
+    input logic                          key_valid_i,
+    input aes_key_t                      key_enc_i,
+    input aes_key_t                      key_mac_i,
+    input logic                          key_ack_o,
+    input logic                          irq_o,
+    input cfg_t                          ctrl_cfg_o,
+    input logic                          ctrl_trk_accept_o,
+    input logic                          trk_ctrl_idle_i,
+    input logic                          eng_ctrl_idle_i,
+    input logic                          ctrl_flush_o,
+    input logic                          ctrl_pad_key_load_o,
+    input aes_key_t                      ctrl_pad_key_o,
+    input logic                          ctrl_mac_key_load_o,
+    input aes_key_t                      ctrl_mac_key_o,
+    input logic                          ctrl_zeroize_o,
+    input logic                          pad_ctrl_key_ready_i,
+    input logic                          mac_ctrl_key_ready_i,
+    input logic                          mode_changing,
+    input logic                          keys_ready,
+    input logic                          fail_i,
+    input logic                          ctrl_fail_o,
+    input logic     [NUM_FAULT_SRCS-1:0] src_ctrl_fault_valid_i,
+    input logic                          fail_input,
+    input logic                          count_enable,
+    input logic                          fault_valid,
+    input logic                          fault_lost,
+    input logic     [FAULT_RECORD_W-1:0] fault_record,
+    input logic     [       COUNT_W-1:0] decrypted_lines,
+    input logic     [       COUNT_W-1:0] validated_lines,
+    input logic     [    COUNT_HI_W-1:0] decrypted_high,
+    input logic     [    COUNT_HI_W-1:0] validated_high
 );
 
+  localparam logic [APB_ADDR_W-1:0] REG_FAULT_ADDR_LO = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_FAULT_ADDR_HI = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_FAULT_INFO = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_DECRYPTED_LO = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_DECRYPTED_HI = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] REG_VALIDATED_LO = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] REG_VALIDATED_HI = 12'h05C;
+  localparam int unsigned COUNT_LO_W = APB_DATA_W - LINE_OFFSET_W;
+
   logic ack_given_q;
+  logic read_done;
+  logic any_fault;
+  logic fault_valid_q;
+  logic [2:0] fault_read_now;
+  logic [2:0] fault_read_q;
+  logic fault_release;
+  cfg_t cfg_without_fail;
 
   // Set by an ack, cleared once the key manager has dropped valid
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -43,6 +75,29 @@ module bm_ctrl_checker
     end else if (key_ack_o || !key_valid_i) begin
       ack_given_q <= key_ack_o;
     end
+  end
+
+  // Reads of a record that was valid when the read was taken, and the release they cause
+  assign read_done = pready_o && !pwrite_i && !pslverr_o;
+  assign any_fault = |src_ctrl_fault_valid_i || fail_input;
+  assign fault_read_now[0] = read_done && fault_valid_q && paddr_i == REG_FAULT_ADDR_LO;
+  assign fault_read_now[1] = read_done && fault_valid_q && paddr_i == REG_FAULT_ADDR_HI;
+  assign fault_read_now[2] = read_done && fault_valid_q && paddr_i == REG_FAULT_INFO;
+  assign fault_release = fault_valid_q && &(fault_read_q | fault_read_now);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_valid_q <= 1'b0;
+      fault_read_q  <= '0;
+    end else begin
+      fault_valid_q <= fault_valid;
+      fault_read_q  <= fault_release ? '0 : fault_read_q | fault_read_now;
+    end
+  end
+
+  always_comb begin
+    cfg_without_fail = ctrl_cfg_o;
+    cfg_without_fail.fail = 1'b0;
   end
 
   default clocking @(posedge clk_i);
@@ -103,7 +158,7 @@ module bm_ctrl_checker
   assert property (key_ack_o |-> key_valid_i && $past(key_valid_i));
 
   a_ack_only_in_bypass :
-  assert property (key_ack_o |-> !ctrl_cfg_o.protect && $past(
+  assert property (key_ack_o |-> !ctrl_cfg_o.protect && !ctrl_cfg_o.fail && $past(
       !ctrl_cfg_o.protect && !mode_changing
   ));
 
@@ -125,7 +180,7 @@ module bm_ctrl_checker
 
   // Configuration and modes
   a_cfg_stable_while_protected :
-  assert property (ctrl_cfg_o.protect && $past(ctrl_cfg_o.protect) |-> $stable(ctrl_cfg_o));
+  assert property (ctrl_cfg_o.protect && $past(ctrl_cfg_o.protect) |-> $stable(cfg_without_fail));
 
   a_cfg_regs_stable_while_changing :
   assert property (mode_changing && $past(
@@ -147,15 +202,30 @@ module bm_ctrl_checker
   a_protect_needs_keys :
   assert property ($rose(ctrl_cfg_o.protect) |-> $past(keys_ready));
 
-  a_no_fail_state :
-  assert property (!ctrl_cfg_o.fail);
+  // Fail state
+  a_fail_sticky :
+  assert property ($past(ctrl_cfg_o.fail) |-> ctrl_cfg_o.fail);
+
+  a_fail_output :
+  assert property (ctrl_fail_o == ctrl_cfg_o.fail);
+
+  a_fail_has_cause :
+  assert property ($rose(ctrl_cfg_o.fail) |-> $past(|src_ctrl_fault_valid_i) || $past(fail_i, 3));
+
+  a_fail_zeroizes :
+  assert property ($rose(ctrl_cfg_o.fail) |-> ctrl_zeroize_o);
+
+  a_fail_accepts_after_drain :
+  assert property (ctrl_cfg_o.fail && !mode_changing |-> ctrl_trk_accept_o);
 
   // Leaving protected mode
   a_leave_zeroizes :
   assert property ($fell(ctrl_cfg_o.protect) |-> $past(ctrl_zeroize_o && ctrl_flush_o));
 
   a_zeroize_only_when_leaving :
-  assert property (ctrl_zeroize_o |-> ctrl_cfg_o.protect ##1 !ctrl_cfg_o.protect);
+  assert property (ctrl_zeroize_o && !$rose(
+      ctrl_cfg_o.fail
+  ) |-> ctrl_cfg_o.protect ##1 !ctrl_cfg_o.protect);
 
   a_zeroize_clears_keys :
   assert property (ctrl_zeroize_o |=> ctrl_pad_key_o == '0 && ctrl_mac_key_o == '0 && !keys_ready);
@@ -165,6 +235,56 @@ module bm_ctrl_checker
 
   a_flush_pulse :
   assert property (ctrl_flush_o |=> !ctrl_flush_o);
+
+  // Fault record
+  a_fault_locked :
+  assert property (fault_valid_q && !fault_release |-> fault_valid && $stable(fault_record));
+
+  a_fault_released :
+  assert property (fault_release && !$past(any_fault) |-> !fault_valid && !fault_lost);
+
+  a_fault_captured :
+  assert property (!fault_valid_q && $past(any_fault) |-> fault_valid);
+
+  a_lost_only_while_locked :
+  assert property (fault_lost |-> fault_valid);
+
+  a_lost_needs_fault :
+  assert property ($rose(fault_lost) |-> $past(any_fault));
+
+  // Byte counters
+  a_decrypted_monotonic :
+  assert property (decrypted_lines >= $past(decrypted_lines));
+
+  a_validated_monotonic :
+  assert property (validated_lines >= $past(validated_lines));
+
+  a_count_only_when_enabled :
+  assert property (!$past(count_enable) |-> $stable({decrypted_lines, validated_lines}));
+
+  a_decrypted_low_captures_high :
+  assert property (read_done && paddr_i == REG_DECRYPTED_LO |-> decrypted_high == $past(
+      decrypted_lines[COUNT_W-1:COUNT_LO_W]
+  ) && prdata_o == {$past(
+      decrypted_lines[COUNT_LO_W-1:0]
+  ), LINE_OFFSET_W'(0)});
+
+  a_validated_low_captures_high :
+  assert property (read_done && paddr_i == REG_VALIDATED_LO |-> validated_high == $past(
+      validated_lines[COUNT_W-1:COUNT_LO_W]
+  ) && prdata_o == {$past(
+      validated_lines[COUNT_LO_W-1:0]
+  ), LINE_OFFSET_W'(0)});
+
+  a_decrypted_high_read :
+  assert property (read_done && paddr_i == REG_DECRYPTED_HI |-> prdata_o == APB_DATA_W'($past(
+      decrypted_high
+  )));
+
+  a_validated_high_read :
+  assert property (read_done && paddr_i == REG_VALIDATED_HI |-> prdata_o == APB_DATA_W'($past(
+      validated_high
+  )));
 
   // Cover points
   c_key_ack :
@@ -181,5 +301,17 @@ module bm_ctrl_checker
 
   c_slave_error :
   cover property (pslverr_o);
+
+  c_fail :
+  cover property ($rose(ctrl_cfg_o.fail));
+
+  c_fail_while_changing :
+  cover property (mode_changing && !ctrl_cfg_o.fail ##1 ctrl_cfg_o.fail);
+
+  c_fault_lost :
+  cover property ($rose(fault_lost));
+
+  c_release_and_capture :
+  cover property (fault_release && $past(any_fault) && fault_valid);
 
 endmodule

@@ -41,4 +41,16 @@ interface ctrl_if (
   logic zeroize;
   logic pad_key_ready;
   logic mac_key_ready;
+
+  logic [NUM_FAULT_SRCS-1:0] fault_valid;
+  fault_t fault[NUM_FAULT_SRCS];
+  logic [1:0] decrypted_lines;
+  logic [1:0] validated_lines;
+  logic [NUM_BUSY_SRCS-1:0] busy;
+  logic fail_out;
+
+  // Counter preset, carried out by the testbench module
+  logic preset_request;
+  logic [41:0] preset_decrypted;
+  logic [41:0] preset_validated;
 endinterface

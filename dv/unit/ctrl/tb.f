@@ -1,4 +1,7 @@
 rtl/bm_pkg.sv
+rtl/bm_sync.sv
+rtl/bm_ctrl_regs.sv
+rtl/bm_ctrl_mode.sv
 rtl/bm_ctrl.sv
 dv/checkers/bm_ctrl_checker.sv
 dv/checkers/bm_ctrl_bind.sv

@@ -1,0 +1,111 @@
+/* Blida-MEE register map: byte offsets on the APB port, field shifts and in-place masks */
+#ifndef BM_REGS_H
+#define BM_REGS_H
+
+/* Register offsets */
+#define BM_ID_OFFSET             0x000u
+#define BM_CTRL_OFFSET           0x004u
+#define BM_STATUS_OFFSET         0x008u
+#define BM_EVENTS_OFFSET         0x00Cu
+#define BM_IRQ_ENABLE_OFFSET     0x010u
+#define BM_REFUSE_REASON_OFFSET  0x014u
+#define BM_REGION_BASE_LO_OFFSET 0x020u
+#define BM_REGION_BASE_HI_OFFSET 0x024u
+#define BM_REGION_SIZE_OFFSET    0x028u
+#define BM_META_BASE_LO_OFFSET   0x030u
+#define BM_META_BASE_HI_OFFSET   0x034u
+#define BM_FAULT_ADDR_LO_OFFSET  0x040u
+#define BM_FAULT_ADDR_HI_OFFSET  0x044u
+#define BM_FAULT_INFO_OFFSET     0x048u
+#define BM_DECRYPTED_LO_OFFSET   0x050u
+#define BM_DECRYPTED_HI_OFFSET   0x054u
+#define BM_VALIDATED_LO_OFFSET   0x058u
+#define BM_VALIDATED_HI_OFFSET   0x05Cu
+
+/* ID */
+#define BM_ID_VALUE 0x424D0100u
+
+/* CTRL */
+#define BM_CTRL_BYPASS_SHIFT         0u
+#define BM_CTRL_BYPASS_MASK          0x00000001u
+#define BM_CTRL_FAIL_ON_TAMPER_SHIFT 1u
+#define BM_CTRL_FAIL_ON_TAMPER_MASK  0x00000002u
+
+/* STATUS */
+#define BM_STATUS_MODE_SHIFT       0u
+#define BM_STATUS_MODE_MASK        0x00000003u
+#define BM_STATUS_KEYS_READY_SHIFT 2u
+#define BM_STATUS_KEYS_READY_MASK  0x00000004u
+#define BM_STATUS_CHANGING_SHIFT   3u
+#define BM_STATUS_CHANGING_MASK    0x00000008u
+#define BM_STATUS_IDLE_SHIFT       4u
+#define BM_STATUS_IDLE_MASK        0x00000010u
+
+/* STATUS.MODE values */
+#define BM_MODE_BYPASS    0u
+#define BM_MODE_PROTECTED 1u
+#define BM_MODE_FAIL      2u
+
+/* EVENTS (write 1 to clear) and IRQ_ENABLE share these bits */
+#define BM_EVENT_REFUSED_SHIFT    0u
+#define BM_EVENT_REFUSED_MASK     0x00000001u
+#define BM_EVENT_FAULT_SHIFT      1u
+#define BM_EVENT_FAULT_MASK       0x00000002u
+#define BM_EVENT_FAIL_SHIFT       2u
+#define BM_EVENT_FAIL_MASK        0x00000004u
+#define BM_EVENT_MODE_DONE_SHIFT  3u
+#define BM_EVENT_MODE_DONE_MASK   0x00000008u
+#define BM_EVENT_KEY_LOADED_SHIFT 4u
+#define BM_EVENT_KEY_LOADED_MASK  0x00000010u
+#define BM_EVENT_ALL_MASK         0x0000001Fu
+
+/* REFUSE_REASON */
+#define BM_REFUSE_SIZE_SHIFT   0u
+#define BM_REFUSE_SIZE_MASK    0x00000001u
+#define BM_REFUSE_REGION_SHIFT 1u
+#define BM_REFUSE_REGION_MASK  0x00000002u
+#define BM_REFUSE_META_SHIFT   2u
+#define BM_REFUSE_META_MASK    0x00000004u
+#define BM_REFUSE_KEYS_SHIFT   3u
+#define BM_REFUSE_KEYS_MASK    0x00000008u
+
+/* Address registers split at bit 32: the HI registers hold address bits 39:32 */
+#define BM_ADDR_HI_SHIFT 0u
+#define BM_ADDR_HI_MASK  0x000000FFu
+
+/* REGION_SIZE: log2 of the region size in bytes, 26 to 34 */
+#define BM_REGION_SIZE_LOG2_SHIFT 0u
+#define BM_REGION_SIZE_LOG2_MASK  0x0000003Fu
+#define BM_REGION_SIZE_LOG2_MIN   26u
+#define BM_REGION_SIZE_LOG2_MAX   34u
+#define BM_REGION_SIZE_RESET      26u
+
+/* FAULT_INFO */
+#define BM_FAULT_INFO_VALID_SHIFT 0u
+#define BM_FAULT_INFO_VALID_MASK  0x00000001u
+#define BM_FAULT_INFO_TYPE_SHIFT  1u
+#define BM_FAULT_INFO_TYPE_MASK   0x0000001Eu
+#define BM_FAULT_INFO_WRITE_SHIFT 5u
+#define BM_FAULT_INFO_WRITE_MASK  0x00000020u
+#define BM_FAULT_INFO_ID_SHIFT    6u
+#define BM_FAULT_INFO_ID_MASK     0x00000FC0u
+#define BM_FAULT_INFO_LEVEL_SHIFT 12u
+#define BM_FAULT_INFO_LEVEL_MASK  0x0000F000u
+#define BM_FAULT_INFO_LOST_SHIFT  16u
+#define BM_FAULT_INFO_LOST_MASK   0x00010000u
+
+/* FAULT_INFO.TYPE values */
+#define BM_FAULT_DATA_TAG    1u
+#define BM_FAULT_DATA_RESP   2u
+#define BM_FAULT_META_READ   3u
+#define BM_FAULT_META_WRITE  4u
+#define BM_FAULT_TREE_VERIFY 5u
+#define BM_FAULT_TREE_UPDATE 6u
+#define BM_FAULT_MAJOR_WRAP  7u
+#define BM_FAULT_FAIL_INPUT  9u
+
+/* Byte counters: read LO first, which captures the value that HI returns */
+#define BM_COUNTER_HI_SHIFT 0u
+#define BM_COUNTER_HI_MASK  0x0000FFFFu
+
+#endif /* BM_REGS_H */
