@@ -78,6 +78,14 @@ package bm_pkg;
   localparam int unsigned FAULT_SRC_TREE = 2;
   localparam int unsigned FAULT_SRC_REENC = 3;
   localparam int unsigned NUM_FAULT_SRCS = 4;
+  localparam int unsigned BUSY_SRC_TRACKER = 0;
+  localparam int unsigned BUSY_SRC_CTR = 1;
+  localparam int unsigned BUSY_SRC_PAD = 2;
+  localparam int unsigned BUSY_SRC_MAC = 3;
+  localparam int unsigned BUSY_SRC_CACHE = 4;
+  localparam int unsigned BUSY_SRC_MEM = 5;
+  localparam int unsigned BUSY_SRC_TREE = 6;
+  localparam int unsigned BUSY_SRC_REENC = 7;
   localparam int unsigned NUM_BUSY_SRCS = 8;
 
   // AES
