@@ -335,6 +335,19 @@ without write-back, the keys and everything derived from them are zeroized
 metadata is dropped on purpose, because the next protected session starts
 from an empty region under new keys anyway.
 
+Fail state. ``fail_i`` takes effect three cycles after it is first sampled
+high, and every fault of type 4, 6 or 7, as well as a tamper fault (type 1 or
+5, and type 2 from page re-encryption) while CTRL.FAIL_ON_TAMPER is set,
+enters the fail state at once. STATUS.MODE reads 2 from the first fail cycle,
+EVENTS.FAIL is set and the keys are zeroized in that cycle. A mode change in
+progress ends without MODE_DONE or REFUSED. No new AR or AW is accepted (and
+STATUS.CHANGING reads 1) until the requests in flight have their responses
+and the metadata state is invalidated, then traffic is accepted again, with
+region accesses answered SLVERR. In the fail state writes to CTRL and to the
+configuration registers answer PSLVERR, EVENTS and IRQ_ENABLE stay writable,
+and key offers are never acknowledged. If ``fail_i`` is still high after a
+reset, the fail state is entered again.
+
 Keys. A load is offered by raising ``key_valid_i`` with both keys, which must
 stay stable until ``key_ack_o``. A load is acknowledged only in bypass mode.
 It replaces any keys loaded before. STATUS.KEYS_READY is set once both
@@ -396,14 +409,19 @@ Offset  Name            Access                 Fields
 0x05C   VALIDATED_HI    RO                     validated-byte counter bits 47:32
 ======  ==============  =====================  =================================================
 
-REFUSE_REASON is updated at every enable attempt. STATUS.IDLE is set when no
-request is outstanding and no background work runs. ``irq_o`` is the OR of
+REFUSE_REASON is updated at every enable attempt. ``irq_o`` is the OR of
 ``EVENTS & IRQ_ENABLE``.
 
 The fault record (FAULT_ADDR_LO, FAULT_ADDR_HI, FAULT_INFO) captures the
 first fault and then stays locked. Later faults only set LOST. Once software
-has read all three registers, in any order, the record is released: VALID and
-LOST clear and the next fault is captured. The fault types are 1 data tag
+has read all three registers, in any order, while VALID is set, the record is
+released. VALID and LOST clear, the other fields keep their values, and the
+next fault is captured. A fault in the same cycle as the releasing read is
+captured. When several faults arrive in one cycle, the one from the lowest
+source (tracker, metadata cache, tree engine, sequencer, then ``fail_i``) is
+captured and LOST is set. EVENTS.FAULT is set for every fault, captured or
+lost. A ``fail_i`` fault has type 9 and zero address, ID and level. Type 8 is
+reserved. The fault types are 1 data tag
 mismatch, 2 downstream error on a data access, 3 downstream error on a
 metadata read, 4 downstream error on a metadata write-back, 5 tree node
 mismatch in a verify walk, 6 mismatch or read error in an update walk, 7 major
@@ -416,7 +434,13 @@ reads the low word first. DECRYPTED adds 64 for every line that was read from
 memory, passed its tag check and was decrypted for an upstream read or a
 partial-write merge. VALIDATED adds 64 for every data line whose tag was
 compared, whether or not it matched, including the comparisons of page
-re-encryption. Both count only in protected mode and clear at reset.
+re-encryption. Both count only in protected mode outside the fail state,
+clear at reset and wrap at 2^48. Their six low bits always read 0. Reading
+the high word without a low read returns the last captured value.
+
+STATUS.IDLE is set after 16 consecutive cycles in which no request is
+outstanding and no unit outside control has a register or RAM enable
+active. ``irq_o`` follows EVENTS and IRQ_ENABLE one cycle later.
 
 Ordering
 --------

@@ -1,0 +1,201 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had only
+the requirements and the plan and worked concrete cases through it. A second
+review of the plan followed, and the protocol models in ``model/`` then
+checked the ordering and replay rules at small sizes. Each row below is a
+case that broke the plan, with its severity, the fix that went into the
+specification, and the test or run that covers it. A test named here is a
+top-level test in ``dv/top/tests.txt`` unless it says otherwise. Where the
+part of the design that a fix needs is not built yet, the row says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A dirty tree node and its dirty child are both evicted. The node's
+       update walk writes it back, then the child's walk changes the node's
+       entry after its write has left, so memory ends up with a parent that
+       does not match the child.
+     - high
+     - A node whose write-back has been issued is frozen. A walk that needs
+       it waits for its B and then fetches it as an off-chip node.
+     - protocol model (rule 17); top-level test not written yet (tree engine
+       not built)
+   * - R2
+     - Eight dirty counter blocks fill the eviction buffer, and the oldest
+       update walk needs an eviction entry to write its parent back. Nothing
+       frees, and every write hangs.
+     - high
+     - Update walks write ancestors from their own walk buffers, which are
+       searched like the eviction buffer and released at their B.
+     - protocol model; top-level test not written yet (tree engine not built)
+   * - R3
+     - Sixteen writes to a page whose minors are all 127 take every write
+       tracker, and the sequencer has none left for its rewrites.
+     - high
+     - The sequencer has four line slots of its own.
+     - not written yet (sequencer not built)
+   * - R4
+     - With 8 read trackers, a partial write waits for a read tracker for
+       its merge while eight reads of the same line hold them all and wait
+       for the write.
+     - high
+     - A partial write reads the old line into its own write tracker.
+     - ``r4``
+   * - R5
+     - A dirty MAC line is evicted, refilled from its eviction entry, dirtied
+       and evicted again before the first write-back's B. The two writes can
+       land in either order.
+     - medium
+     - A line has at most one eviction entry. A lookup takes back an entry
+       whose write is not issued and waits for an entry in flight.
+     - ``r5``, ``meta_evict``; cache unit testbench
+   * - R6
+     - Read R0 and write W0 wait on line 0 of a page when W1 overflows on
+       line 1. The sequencer waits for W0, which is held by the page block.
+     - high
+     - The sequencer waits only for requests that have used the counter
+       block, and holds all others, older ones included.
+     - protocol model (rules 5 to 8); top-level test not written yet
+   * - R7
+     - An update walk finds its parent tampered with FAIL_ON_TAMPER clear.
+       Dropping the dirty line reuses a seed, and keeping it deadlocks.
+     - high
+     - A mismatch or read error in an update walk always enters the fail
+       state.
+     - not written yet (tree engine not built)
+   * - R8
+     - Leaving protected mode while a dirty MAC line's write-back is in
+       flight lets it overtake a later bypass write to the same address.
+     - medium
+     - Leaving protected mode waits for every engine-issued transaction,
+       then invalidates all metadata state and zeroizes the keys.
+     - ``r8``; control unit testbench
+   * - R9
+     - With one walk at a time, random traffic over a 64 MiB region reaches
+       only 3.6% of the port.
+     - high
+     - Verify walks run concurrently, one per counter-block miss. The bound
+       from the 8 MSHRs is reported, not targeted.
+     - not written yet (tree engine not built)
+   * - R10
+     - With unique downstream IDs, memory returns two reads of one upstream
+       ID out of order, and about 3% of reads exceed 6 cycles.
+     - high
+     - Data traffic carries the upstream ID downstream and is routed back
+       through per-ID queues.
+     - ``r10``, ``latency``; memory-port unit testbench
+   * - R11
+     - A one-beat read computed four pads, so pad stages ran at 40% duty.
+     - medium
+     - Pads only for the beats returned and the old beats a merge keeps.
+     - ``r11``
+   * - R12
+     - A read whose counter block is cached but whose MAC line misses cannot
+       meet 6 cycles.
+     - medium
+     - A counter hit means counter block and MAC line both resident, and the
+       latency test keeps its footprint in the cache.
+     - ``r12``, ``latency``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A read of a page that is blocked for re-encryption has its data read
+       in flight. After the release it checks old ciphertext against the new
+       counter and tag, and reports a false tamper.
+     - high
+     - A held read drops what it has, discards data still in flight and
+       reads the line again after the release.
+     - protocol model (rule 6); top-level test ``reenc_held_read_reissue``
+       not written yet (sequencer not built)
+   * - 2
+     - A younger write to a line starts at the older read's downstream R,
+       while the read still waits for its MAC line. The write stores its new
+       tag first and the read reports a false tamper.
+     - high
+     - A younger write waits until the older read has its data, counter and
+       stored tag.
+     - protocol model (rule 1); ``raw_release_after_tag``,
+       ``raw_counter_after_release``
+   * - 3
+     - A tampered line is re-encrypted during a page's re-encryption and so
+       gets a valid new tag.
+     - high
+     - A line that fails its check keeps its old ciphertext and tag, the
+       fault is recorded and the page is released.
+     - protocol model (rule 10); ``reenc_tampered_line`` not written yet
+   * - 4
+     - The same keys are loaded again after a zeroization, and every seed is
+       reused because the root restarts at zero.
+     - high
+     - Every key load must supply a key pair never used before. This is a
+       rule of the key port that the block cannot check.
+     - specification only
+   * - 5
+     - An update walk fetches a parent while a MAC-line miss evicts the
+       first cached ancestor it found, so the new entry is lost.
+     - high
+     - The first cached ancestor is pinned from the probe until its entry is
+       updated, and the walk's eviction entry cannot be taken back.
+     - protocol model (rules 15, 16); ``walk_parent_pinned``,
+       ``walk_entry_locked`` not written yet
+   * - 6
+     - The engine alone is reset while the memory controller holds half a
+       write burst and an R burst, which then land on new transactions.
+     - medium
+     - ``rst_ni`` may be asserted in mid-traffic only with the resets of the
+       upstream master and the memory controller's port, and otherwise only
+       once both ports are idle.
+     - specification; ``reset_traffic``
+
+Protocol model
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - A partial write to a line at minor 127 has read the counter for its
+       merge when its own increment overflows. The sequencer waits for it as
+       a request that used the counter, and it waits for the sequencer.
+     - high
+     - A partial write that has only read the counter is not committed. When
+       its page is blocked it drops its merge and redoes it after the
+       release.
+     - protocol model (rule 7); ``reenc_partial_overflow`` not written yet
+   * - M2
+     - The sequencer's own fill of the counter block fails its verification,
+       and the page stays blocked forever.
+     - high
+     - The fault is recorded, the re-encryption is abandoned and the page is
+       released. The held requests get SLVERR from their own lookups.
+     - protocol model (rule 11); ``reenc_counter_block_tampered`` not
+       written yet
