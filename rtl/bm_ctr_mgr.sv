@@ -93,6 +93,18 @@ module bm_ctr_mgr
   logic [NUM_ENTRIES-1:0] entry_wants_response;
   logic [NUM_ENTRIES-1:0] entry_blocks_intake;
 
+  // Unit clock gate
+
+  logic clock_enable;
+  logic clk_gated;
+
+  bm_clock_gate u_clock_gate (
+      .clk_i        (clk_i),
+      .enable_i     (clock_enable),
+      .test_enable_i(1'b0),
+      .clk_o        (clk_gated)
+  );
+
   // Intake
 
   logic [PAGE_SHIFT_W-1:0] page_bits;
@@ -133,7 +145,7 @@ module bm_ctr_mgr
   assign ctr_trk_ready_o = (!in_valid_q || in_done) && alloc_found;
   assign req_accept = trk_ctr_valid_i && ctr_trk_ready_o;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q <= 1'b0;
     end else if (req_accept || in_done) begin
@@ -141,7 +153,7 @@ module bm_ctr_mgr
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (req_accept) begin
       in_entry_q <= alloc_entry;
       in_block_q <= cfg_i.ctr_base_line + LINE_ADDR_W'(req_page);
@@ -149,7 +161,7 @@ module bm_ctr_mgr
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       in_part_q <= PART_MAJOR;
     end else if (req_accept) begin
@@ -185,7 +197,7 @@ module bm_ctr_mgr
   bm_rr_arb #(
       .NUM_REQS(NUM_ENTRIES)
   ) u_write_arb (
-      .clk_i        (clk_i),
+      .clk_i        (clk_gated),
       .rst_ni       (rst_ni),
       .req_i        (entry_wants_write),
       .advance_i    (write_issue),
@@ -201,15 +213,15 @@ module bm_ctr_mgr
   assign in_done = in_issue && (in_part_q == PART_MINOR || in_minor_word_q == '0);
   assign prefetch_issue = out_free && !write_found && !in_issue && pf_pending_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-    end else if (out_free) begin
+    end else if (write_issue || in_issue || prefetch_issue || out_fire) begin
       out_valid_q <= write_issue || in_issue || prefetch_issue;
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (write_issue || in_issue || prefetch_issue) begin
       out_req_q.cls   <= META_CLASS_CTR;
       out_req_q.wmask <= 2'b11;
@@ -245,7 +257,7 @@ module bm_ctr_mgr
   assign pf_trigger = req_accept && (trk_ctr_req_i.op == CTR_OP_LOOKUP) && (req_line >= PREFETCH_LINE)
       && !(last_pf_valid_q && last_pf_page_q == req_page);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       pf_pending_q <= 1'b0;
     end else if (pf_trigger || prefetch_issue) begin
@@ -253,7 +265,7 @@ module bm_ctr_mgr
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       last_pf_valid_q <= 1'b0;
     end else if (pf_trigger) begin
@@ -261,7 +273,7 @@ module bm_ctr_mgr
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (pf_trigger) begin
       pf_page_q <= (req_page + 1'b1) & page_mask;
       last_pf_page_q <= req_page;
@@ -298,7 +310,7 @@ module bm_ctr_mgr
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       eval_valid_q <= 1'b0;
     end else if (rsp_completes || eval_valid_q) begin
@@ -306,7 +318,7 @@ module bm_ctr_mgr
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (rsp_completes) begin
       eval_entry_q <= rsp_entry;
     end
@@ -329,7 +341,7 @@ module bm_ctr_mgr
   bm_rr_arb #(
       .NUM_REQS(NUM_ENTRIES)
   ) u_respond_arb (
-      .clk_i        (clk_i),
+      .clk_i        (clk_gated),
       .rst_ni       (rst_ni),
       .req_i        (entry_wants_response),
       .advance_i    (respond_found),
@@ -338,7 +350,7 @@ module bm_ctr_mgr
       .grant_valid_o(respond_found)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
     end else if (respond_found || rsp_valid_q) begin
@@ -346,7 +358,7 @@ module bm_ctr_mgr
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (respond_found) begin
       rsp_q.slot <= entry_slot_q[respond_entry];
       rsp_q.ctr.major <= entry_err_q[respond_entry] ? '0 : entry_major_q[respond_entry];
@@ -385,7 +397,7 @@ module bm_ctr_mgr
         && (entry_op_q[e] == CTR_OP_INCREMENT) && (entry_block_q[e] == in_block_q);
 
     // State
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge clk_gated or negedge rst_ni) begin
       if (!rst_ni) begin
         entry_state_q[e] <= ENTRY_FREE;
       end else begin
@@ -426,7 +438,7 @@ module bm_ctr_mgr
     end
 
     // Request fields
-    always_ff @(posedge clk_i) begin
+    always_ff @(posedge clk_gated) begin
       if (alloc_here) begin
         entry_op_q[e] <= trk_ctr_req_i.op;
         entry_slot_q[e] <= trk_ctr_req_i.slot;
@@ -436,7 +448,7 @@ module bm_ctr_mgr
     end
 
     // Read results
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge clk_gated or negedge rst_ni) begin
       if (!rst_ni) begin
         entry_got_major_q[e] <= 1'b0;
         entry_got_minor_q[e] <= 1'b0;
@@ -452,13 +464,13 @@ module bm_ctr_mgr
       end
     end
 
-    always_ff @(posedge clk_i) begin
+    always_ff @(posedge clk_gated) begin
       if (major_here) begin
         entry_major_q[e] <= cache_ctr_rsp_i.rdata[MAJOR_W-1:0];
       end
     end
 
-    always_ff @(posedge clk_i) begin
+    always_ff @(posedge clk_gated) begin
       if (word_from_rsp) begin
         entry_word_q[e] <= cache_ctr_rsp_i.rdata;
       end else if (eval_here && eval_write) begin
@@ -467,7 +479,7 @@ module bm_ctr_mgr
     end
 
     // Evaluated counter
-    always_ff @(posedge clk_i) begin
+    always_ff @(posedge clk_gated) begin
       if (eval_here) begin
         entry_old_minor_q[e] <= entry_err_q[e] ? '0 : eval_minor;
         entry_minor_q[e] <= entry_err_q[e] ? '0 : eval_write ? eval_minor + 1'b1 : eval_minor;
@@ -475,6 +487,11 @@ module bm_ctr_mgr
       end
     end
   end
+
+  // Entries waiting for the cache and a stalled cache request leave the clock stopped
+  assign clock_enable = req_accept || cache_ctr_rsp_valid_i || eval_valid_q || rsp_valid_q
+      || respond_found || (out_free && (out_valid_q || write_found || (in_valid_q && !in_hazard)
+      || pf_pending_q));
 
   assign ctr_ctrl_busy_o = in_valid_q || out_valid_q || pf_pending_q || eval_valid_q || rsp_valid_q
       || !(&entry_free);

@@ -57,7 +57,7 @@ module bm_fifo #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_valid_q <= 1'b0;
-    end else if (head_refill) begin
+    end else if (pop || head_from_push) begin
       head_valid_q <= head_from_ring || head_from_push;
     end
   end

@@ -1,4 +1,5 @@
 rtl/bm_pkg.sv
+rtl/bm_clock_gate.sv
 rtl/bm_fifo.sv
 rtl/bm_aes_sbox.sv
 rtl/bm_aes_round.sv

@@ -78,6 +78,9 @@ module bm_mac_engine
     return swapped;
   endfunction
 
+  logic clock_enable;
+  logic clk_gated;
+
   // Keys and powers
   logic key_ready;
   logic key_busy;
@@ -100,7 +103,7 @@ module bm_mac_engine
   block_t product;
 
   bm_mac_keys u_keys (
-      .clk_i                  (clk_i),
+      .clk_i                  (clk_gated),
       .rst_ni                 (rst_ni),
       .load_i                 (ctrl_mac_key_load_i),
       .key_i                  (ctrl_mac_key_i),
@@ -144,7 +147,7 @@ module bm_mac_engine
       .WIDTH($bits(mac_gen_beat_t)),
       .DEPTH(GEN_BEAT_DEPTH)
   ) u_gen_beats (
-      .clk_i       (clk_i),
+      .clk_i       (clk_gated),
       .rst_ni      (rst_ni),
       .push_valid_i(gen_push),
       .push_data_i (gen_mac_beat_i),
@@ -157,21 +160,22 @@ module bm_mac_engine
 
   // A line counts from the intake of its last beat until its block leaves for a mask core, so
   // the block queue in the mask unit never overflows. Both counters restart while the key is
-  // not ready, because the queues then drain without counting.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // not ready, because the queues then drain without counting. They load only when that changes
+  // them, so the engine can stop its clock with no key.
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_expect_q <= '0;
-    end else if (!key_ready) begin
+    end else if (!key_ready && gen_expect_q != '0) begin
       gen_expect_q <= '0;
     end else if (gen_push) begin
       gen_expect_q <= gen_expect_q + BEAT_W'(1);
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_lines_q <= '0;
-    end else if (!key_ready) begin
+    end else if (!key_ready && gen_lines_q != '0) begin
       gen_lines_q <= '0;
     end else if ((gen_push && gen_expect_q == LAST_BEAT) || gen_dispatch) begin
       gen_lines_q <= gen_lines_q + GEN_LINE_W'(gen_push && gen_expect_q == LAST_BEAT)
@@ -205,7 +209,7 @@ module bm_mac_engine
   end
 
   bm_gf128_mul u_mul (
-      .clk_i    (clk_i),
+      .clk_i    (clk_gated),
       .rst_ni   (rst_ni),
       .valid_i  (read_issue || gen_issue || key_mul_valid),
       .a_i      (operand_a),
@@ -215,7 +219,7 @@ module bm_mac_engine
       .product_o(product)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_key_q  <= 1'b0;
       stage_read_q <= 1'b0;
@@ -239,7 +243,7 @@ module bm_mac_engine
   assign read_hash = read_sum_q ^ read_product;
   assign read_accumulate = stage_read_q && mul_valid && stage_beat_q != LAST_BEAT;
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (ctrl_mac_zeroize_i) begin
       read_sum_q <= '0;
     end else if (read_accumulate) begin
@@ -260,7 +264,7 @@ module bm_mac_engine
   assign gen_accumulate = stage_gen_q && mul_valid && stage_beat_q != LAST_BEAT;
   assign gen_finish = stage_gen_q && mul_valid && stage_beat_q == LAST_BEAT && key_ready;
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (ctrl_mac_zeroize_i) begin
       gen_sum_q <= '0;
     end else if (gen_accumulate) begin
@@ -268,7 +272,7 @@ module bm_mac_engine
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (gen_issue && gen_head.beat == LAST_BEAT) begin
       gen_line_q <= '{
           kind: gen_head.kind,
@@ -300,7 +304,7 @@ module bm_mac_engine
   logic mask_busy;
 
   bm_mac_mask u_mask (
-      .clk_i               (clk_i),
+      .clk_i               (clk_gated),
       .rst_ni              (rst_ni),
       .enable_i            (key_ready),
       .zeroize_i           (ctrl_mac_zeroize_i),
@@ -329,7 +333,7 @@ module bm_mac_engine
   logic check_busy;
 
   bm_mac_check u_check (
-      .clk_i            (clk_i),
+      .clk_i            (clk_gated),
       .rst_ni           (rst_ni),
       .enable_i         (key_ready),
       .zeroize_i        (ctrl_mac_zeroize_i),
@@ -362,7 +366,7 @@ module bm_mac_engine
   assign hold_wanted = gen_head_valid && read_issue && hold_gap_full && !hold_q
       && !ctrl_mac_zeroize_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= 1'b0;
     end else if (hold_wanted || hold_q) begin
@@ -370,7 +374,7 @@ module bm_mac_engine
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_gap_q <= HOLD_GAP_W'(HOLD_GAP - 1);
     end else if (hold_q) begin
@@ -384,5 +388,17 @@ module bm_mac_engine
 
   assign mac_ctrl_busy_o = key_busy || mask_busy || check_busy || gen_head_valid || mul_valid
       || (gen_lines_q != '0) || hold_q || !hold_gap_full;
+
+  // Unit clock gate
+  assign clock_enable = ctrl_mac_key_load_i || ctrl_mac_zeroize_i || chk_mac_open_valid_i
+      || chk_mac_mask_valid_i || chk_mac_tag_valid_i || mem_mac_rbeat_valid_i
+      || gen_mac_beat_valid_i || mac_ctrl_busy_o || (gen_expect_q != '0 && !key_ready);
+
+  bm_clock_gate u_clock_gate (
+      .clk_i        (clk_i),
+      .enable_i     (clock_enable),
+      .test_enable_i(1'b0),
+      .clk_o        (clk_gated)
+  );
 
 endmodule

@@ -183,6 +183,7 @@ module bm_mac_mask
   end
 
   // Cores
+  logic [NUM_CORES-1:0] core_enable;
   block_t state_q[NUM_CORES];
   dest_e kind_q[NUM_CORES];
   chk_slot_t dest_q[NUM_CORES];
@@ -194,8 +195,9 @@ module bm_mac_mask
     block_t round_key;
     block_t round_out;
 
-    assign start   = dispatch && (free_index == CORE_W'(c));
+    assign start = dispatch && (free_index == CORE_W'(c));
     assign running = (round_q[c] != ROUND_IDLE) && (round_q[c] != ROUND_DONE);
+    assign core_enable[c] = start || running;
 
     always_comb begin
       round_key = round_keys_i[AES_ROUNDS];
@@ -228,10 +230,8 @@ module bm_mac_mask
     always_ff @(posedge clk_i) begin
       if (zeroize_i) begin
         state_q[c] <= '0;
-      end else if (start) begin
-        state_q[c] <= dispatch_block ^ round_keys_i[0];
-      end else if (running) begin
-        state_q[c] <= round_out;
+      end else if (core_enable[c]) begin
+        state_q[c] <= start ? dispatch_block ^ round_keys_i[0] : round_out;
       end
     end
 

@@ -142,6 +142,18 @@ module bm_mem_port
     return result;
   endfunction
 
+  // Unit clock gate
+
+  logic clock_enable;
+  logic clk_gated;
+
+  bm_clock_gate u_clock_gate (
+      .clk_i        (clk_i),
+      .enable_i     (clock_enable),
+      .test_enable_i(1'b0),
+      .clk_o        (clk_gated)
+  );
+
   // AR channel
 
   logic eng_ar_arb_valid;
@@ -168,7 +180,7 @@ module bm_mem_port
   bm_rr_arb #(
       .NUM_REQS(NUM_ENG_SRCS)
   ) u_eng_ar_arb (
-      .clk_i        (clk_i),
+      .clk_i        (clk_gated),
       .rst_ni       (rst_ni),
       .req_i        (eng_mem_ar_valid_i),
       .advance_i    (eng_ar_stage_load),
@@ -180,7 +192,7 @@ module bm_mem_port
   assign eng_ar_stage_load  = eng_ar_arb_valid && !eng_ar_stage_valid_q;
   assign mem_eng_ar_ready_o = eng_ar_grant & {NUM_ENG_SRCS{!eng_ar_stage_valid_q}};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       eng_ar_stage_valid_q <= 1'b0;
     end else if (eng_ar_stage_load || ar_take_eng) begin
@@ -188,14 +200,14 @@ module bm_mem_port
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (eng_ar_stage_load) begin
       eng_ar_stage_cmd_q <= engine_cmd(eng_ar_grant_index, eng_mem_ar_i[eng_ar_grant_index]);
     end
   end
 
   // Engine turn after three tracker reads in a row
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       trk_ar_streak_q <= '0;
     end else if (ar_take_eng) begin
@@ -228,15 +240,15 @@ module bm_mem_port
   assign ar_fire = ar_valid_q && m_axi_arready_i;
 
   // AR register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
-    end else if (ar_free) begin
+    end else if (ar_take_trk || ar_take_eng || ar_fire) begin
       ar_valid_q <= ar_take_trk || ar_take_eng;
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (ar_take_trk) begin
       ar_cmd_q  <= trk_ar_cmd;
       ar_data_q <= 1'b1;
@@ -277,7 +289,7 @@ module bm_mem_port
       .NUM_IDS  (NUM_IDS),
       .NUM_SLOTS(READ_SLOTS)
   ) u_rd_queue (
-      .clk_i       (clk_i),
+      .clk_i       (clk_gated),
       .rst_ni      (rst_ni),
       .push_i      (ar_fire && ar_data_q),
       .push_id_i   (ar_cmd_q.id[S_ID_W-1:0]),
@@ -307,7 +319,7 @@ module bm_mem_port
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_outstanding_q <= '0;
     end else if (ar_fire || (r_fire && m_axi_rlast_i)) begin
@@ -317,7 +329,7 @@ module bm_mem_port
   end
 
   // Beat within the burst, which never interleaves with another
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       r_beat_q <= '0;
     end else if (r_fire) begin
@@ -365,7 +377,7 @@ module bm_mem_port
   bm_rr_arb #(
       .NUM_REQS(NUM_WRITERS)
   ) u_aw_arb (
-      .clk_i        (clk_i),
+      .clk_i        (clk_gated),
       .rst_ni       (rst_ni),
       .req_i        (aw_req),
       .advance_i    (aw_take),
@@ -402,15 +414,15 @@ module bm_mem_port
   end
 
   // AW register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
-    end else if (aw_free) begin
+    end else if (aw_take || aw_fire) begin
       aw_valid_q <= aw_take;
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (aw_take) begin
       aw_cmd_q  <= aw_next_cmd;
       aw_data_q <= (aw_grant_index == '0);
@@ -437,6 +449,7 @@ module bm_mem_port
   logic [$clog2(W_ORDER_DEPTH+1)-1:0] w_order_count;
   logic w_free;
   logic w_take;
+  logic w_fire;
   logic w_source_valid;
   logic [AXI_DATA_W-1:0] w_source_data;
   logic [AXI_STRB_W-1:0] w_source_strb;
@@ -451,7 +464,7 @@ module bm_mem_port
       .WIDTH(WRITER_W),
       .DEPTH(W_ORDER_DEPTH)
   ) u_w_order (
-      .clk_i       (clk_i),
+      .clk_i       (clk_gated),
       .rst_ni      (rst_ni),
       .push_valid_i(aw_take),
       .push_data_i (aw_grant_index),
@@ -478,6 +491,7 @@ module bm_mem_port
 
   assign w_free = !w_valid_q || m_axi_wready_i;
   assign w_take = w_order_valid && w_source_valid && w_free;
+  assign w_fire = w_valid_q && m_axi_wready_i;
   assign w_order_pop = w_take && w_source_last;
 
   assign mem_trk_w_ready_o = w_order_valid && (w_owner == '0) && w_free;
@@ -486,15 +500,15 @@ module bm_mem_port
   end
 
   // W register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       w_valid_q <= 1'b0;
-    end else if (w_free) begin
+    end else if (w_take || w_fire) begin
       w_valid_q <= w_take;
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (w_take) begin
       w_data_q <= w_source_data;
       w_strb_q <= w_source_strb;
@@ -520,7 +534,7 @@ module bm_mem_port
       .NUM_IDS  (NUM_IDS),
       .NUM_SLOTS(NUM_WRITE_TRACKERS)
   ) u_wr_queue (
-      .clk_i       (clk_i),
+      .clk_i       (clk_gated),
       .rst_ni      (rst_ni),
       .push_i      (aw_fire && aw_data_q),
       .push_id_i   (aw_cmd_q.id[S_ID_W-1:0]),
@@ -537,7 +551,7 @@ module bm_mem_port
   assign b_fire = m_axi_bvalid_i && m_axi_bready_o;
   assign m_axi_bready_o = (wr_outstanding_q != '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_outstanding_q <= '0;
     end else if (aw_fire || b_fire) begin
@@ -571,7 +585,7 @@ module bm_mem_port
   assign eng_aw_accept = aw_take && (aw_grant_index != '0);
   assign eng_b_done = b_fire && b_engine;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       eng_rd_count_q <= '0;
     end else if (eng_ar_accept || eng_r_done) begin
@@ -579,7 +593,7 @@ module bm_mem_port
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       eng_wr_count_q <= '0;
     end else if (eng_aw_accept || eng_b_done) begin
@@ -588,6 +602,10 @@ module bm_mem_port
   end
 
   assign mem_ctrl_eng_idle_o = (eng_rd_count_q == '0) && (eng_wr_count_q == '0);
+
+  // Every register loads on one of these
+  assign clock_enable = ar_take_trk || eng_ar_stage_load || ar_take_eng || ar_fire || r_fire
+      || aw_take || aw_fire || w_take || w_fire || b_fire;
 
   // Only the checker looks at these
   logic unused_port_signals;

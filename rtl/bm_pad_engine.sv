@@ -1,7 +1,8 @@
 // Counter-mode pad generator: AES-128 under Kenc, one block a cycle, eleven cycles from request
 // to pad. The seed stage builds the 128-bit counter block from the request and adds round key 0,
 // and each of the ten round stages behind it applies one full round. Every stage register loads
-// only when the stage in front of it holds a valid block, so an idle pipeline toggles nothing.
+// only when the stage in front of it holds a valid block, and the unit clock runs only while a
+// request is taken, a stage is full or the key schedule is working.
 module bm_pad_engine
   import bm_pkg::*;
 (
@@ -29,15 +30,29 @@ module bm_pad_engine
   logic req_accept;
   block_t seed;
 
+  logic clock_enable;
+  logic clk_gated;
+
   logic [AES_ROUNDS:0] stage_enable;
   logic [AES_ROUNDS:0] pad_stage_valid_q;
   block_t [AES_ROUNDS:0] pad_stage_state_q;
   pad_dest_t [AES_ROUNDS:0] pad_stage_dest_q;
   block_t [AES_ROUNDS:1] round_state;
 
+  // Unit clock gate
+  assign clock_enable = req_accept || (|pad_stage_valid_q) || key_busy || ctrl_pad_key_load_i
+      || ctrl_pad_zeroize_i;
+
+  bm_clock_gate u_clock_gate (
+      .clk_i        (clk_i),
+      .enable_i     (clock_enable),
+      .test_enable_i(1'b0),
+      .clk_o        (clk_gated)
+  );
+
   // Round keys
   bm_aes_key_sched u_key_sched (
-      .clk_i       (clk_i),
+      .clk_i       (clk_gated),
       .rst_ni      (rst_ni),
       .load_i      (ctrl_pad_key_load_i),
       .key_i       (ctrl_pad_key_i),
@@ -67,7 +82,7 @@ module bm_pad_engine
 
   // Stage valids
   for (genvar i = 0; i <= AES_ROUNDS; i++) begin : g_stage_valid
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge clk_gated or negedge rst_ni) begin
       if (!rst_ni) begin
         pad_stage_valid_q[i] <= 1'b0;
       end else if (ctrl_pad_zeroize_i) begin
@@ -79,7 +94,7 @@ module bm_pad_engine
   end
 
   // Seed stage
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (stage_enable[0]) begin
       pad_stage_state_q[0] <= seed ^ round_keys[0];
       pad_stage_dest_q[0]  <= req_pad_req_i.dest;
@@ -95,7 +110,7 @@ module bm_pad_engine
         .state_o    (round_state[i])
     );
 
-    always_ff @(posedge clk_i) begin
+    always_ff @(posedge clk_gated) begin
       if (stage_enable[i]) begin
         pad_stage_state_q[i] <= round_state[i];
         pad_stage_dest_q[i]  <= pad_stage_dest_q[i-1];

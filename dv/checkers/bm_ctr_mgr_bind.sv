@@ -12,5 +12,9 @@ bind bm_ctr_mgr bm_ctr_mgr_checker u_ctr_mgr_checker (
     .cache_ctr_req_ready_i(cache_ctr_req_ready_i),
     .cache_ctr_rsp_valid_i(cache_ctr_rsp_valid_i),
     .cache_ctr_rsp_i      (cache_ctr_rsp_i),
-    .ctr_ctrl_busy_o      (ctr_ctrl_busy_o)
+    .ctr_ctrl_busy_o      (ctr_ctrl_busy_o),
+    .cache_req_issue      (write_issue || in_issue || prefetch_issue),
+    .eval_valid_q         (eval_valid_q),
+    .respond_found        (respond_found),
+    .clock_enable         (clock_enable)
 );

@@ -14,7 +14,11 @@ module bm_ctr_mgr_checker
     input logic      cache_ctr_req_ready_i,
     input logic      cache_ctr_rsp_valid_i,
     input meta_rsp_t cache_ctr_rsp_i,
-    input logic      ctr_ctrl_busy_o
+    input logic      ctr_ctrl_busy_o,
+    input logic      cache_req_issue,
+    input logic      eval_valid_q,
+    input logic      respond_found,
+    input logic      clock_enable
 );
 
   localparam int unsigned NUM_SLOTS = 2 ** CHK_SLOT_W;
@@ -182,6 +186,30 @@ module bm_ctr_mgr_checker
   a_outputs_known :
   assert property (!$isunknown({ctr_trk_ready_o, ctr_trk_valid_o, ctr_cache_req_valid_o}));
 
+  // Unit clock gate
+  localparam int unsigned IDLE_CYCLES = 16;
+
+  logic quiet;
+
+  assign quiet = !trk_ctr_valid_i && !cache_ctr_rsp_valid_i && !cache_fire;
+
+  a_gate_covers_intake :
+  assert property (req_accept || cache_ctr_rsp_valid_i |-> clock_enable);
+
+  a_gate_covers_cache_req :
+  assert property (cache_req_issue || cache_fire |-> clock_enable);
+
+  a_gate_covers_responses :
+  assert property (eval_valid_q || respond_found || ctr_trk_valid_o |-> clock_enable);
+
+  /* verilator lint_off TICKCOUNT */
+  a_gate_closes_when_quiet :
+  assert property (quiet [* IDLE_CYCLES] |-> !clock_enable);
+  /* verilator lint_on TICKCOUNT */
+
+  c_gate_closed_while_busy :
+  cover property (!clock_enable && ctr_ctrl_busy_o);
+
   // Cover points
   c_overflow :
   cover property (ctr_trk_valid_o && ctr_trk_rsp_o.overflow);
@@ -196,6 +224,6 @@ module bm_ctr_mgr_checker
   cover property (ctr_trk_valid_o && slot_busy_q != '0 && $countones(slot_busy_q) > 1);
 
   logic unused_checker_inputs;
-  assign unused_checker_inputs = ^{cache_ctr_rsp_valid_i, cache_ctr_rsp_i, front.line_addr};
+  assign unused_checker_inputs = ^{cache_ctr_rsp_i, front.line_addr};
 
 endmodule

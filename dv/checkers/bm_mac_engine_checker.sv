@@ -36,7 +36,16 @@ module bm_mac_engine_checker
     input block_t        [BEATS_PER_LINE-1:0]              beat_power,
     input block_t                                          length_hash,
     input logic          [ NUM_CHK_SLOTS-1:0][        3:0] slot_parts,
-    input logic          [ NUM_CHK_SLOTS-1:0]              slot_pending
+    input logic          [ NUM_CHK_SLOTS-1:0]              slot_pending,
+    input logic                                            mac_ctrl_busy_o,
+    input logic                                            clock_enable,
+    input logic                                            key_busy,
+    input logic                                            multiplier_load,
+    input logic                                            gen_intake_load,
+    input logic          [               2:0]              mask_core_enable,
+    input logic                                            mask_queue_load,
+    input logic                                            check_slot_load,
+    input logic                                            hold_load
 );
 
   localparam int unsigned NUM_SLOTS = NUM_CHK_SLOTS;
@@ -45,6 +54,7 @@ module bm_mac_engine_checker
   localparam int unsigned GEN_LINES = 8;
   localparam int unsigned GEN_PTR_W = $clog2(GEN_LINES);
   localparam logic [1:0] LAST_BEAT = 2'd3;
+  localparam int unsigned IDLE_CYCLES = 16;
 
   default clocking @(posedge clk_i);
   endclocking
@@ -307,5 +317,43 @@ module bm_mac_engine_checker
   assert property (!mac_ctrl_key_ready_o && !$past(
       mac_ctrl_key_ready_o
   ) |-> !mac_mem_rready_hold_o);
+
+  // Unit clock gate
+  logic quiet;
+
+  assign quiet = !ctrl_mac_key_load_i && !ctrl_mac_zeroize_i && !chk_mac_open_valid_i
+      && !chk_mac_mask_valid_i && !chk_mac_tag_valid_i && !mem_mac_rbeat_valid_i
+      && !gen_mac_beat_valid_i;
+
+  a_gate_covers_keys :
+  assert property (ctrl_mac_key_load_i || ctrl_mac_zeroize_i || key_busy |-> clock_enable);
+
+  a_gate_covers_multiplier :
+  assert property (multiplier_load |-> clock_enable);
+
+  a_gate_covers_gen_intake :
+  assert property (gen_intake_load |-> clock_enable);
+
+  a_gate_covers_mask_cores :
+  assert property (mask_core_enable != '0 || mask_queue_load |-> clock_enable);
+
+  a_gate_covers_check_slots :
+  assert property (check_slot_load |-> clock_enable);
+
+  a_gate_covers_hold :
+  assert property (hold_load |-> clock_enable);
+
+  a_gate_follows_busy :
+  assert property (quiet && $past(quiet) && !mac_ctrl_busy_o |-> !clock_enable);
+
+  // A mask backlog, queued check results or a key derivation can outlast 16 quiet cycles, so
+  // the gate only has to be closed by then if the engine reports no work left.
+  /* verilator lint_off TICKCOUNT */
+  a_gate_closes_when_quiet :
+  assert property (quiet [* IDLE_CYCLES] |-> !clock_enable || mac_ctrl_busy_o);
+  /* verilator lint_on TICKCOUNT */
+
+  c_gate_closed_after_check :
+  cover property (mac_chk_result_valid_o ##1 !clock_enable);
 
 endmodule

@@ -60,5 +60,13 @@ bind bm_mem_port bm_mem_port_checker u_mem_port_checker (
     .w_take               (w_take),
     .rd_head_valid        (rd_head_valid),
     .rd_head_pass         (rd_head_pass),
-    .wr_head_valid        (wr_head_valid)
+    .wr_head_valid        (wr_head_valid),
+    .trk_mem_aw_valid_i   (trk_mem_aw_valid_i),
+    .trk_mem_w_valid_i    (trk_mem_w_valid_i),
+    .eng_mem_ar_valid_i   (eng_mem_ar_valid_i),
+    .eng_mem_aw_valid_i   (eng_mem_aw_valid_i),
+    .eng_mem_w_valid_i    (eng_mem_w_valid_i),
+    .eng_ar_stage_load    (eng_ar_stage_load),
+    .ar_take_eng          (ar_take_eng),
+    .clock_enable         (clock_enable)
 );

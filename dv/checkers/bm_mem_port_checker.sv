@@ -62,7 +62,15 @@ module bm_mem_port_checker
     input logic                      w_take,
     input logic                      rd_head_valid,
     input logic                      rd_head_pass,
-    input logic                      wr_head_valid
+    input logic                      wr_head_valid,
+    input logic                      trk_mem_aw_valid_i,
+    input logic                      trk_mem_w_valid_i,
+    input logic   [NUM_ENG_SRCS-1:0] eng_mem_ar_valid_i,
+    input logic   [NUM_ENG_SRCS-1:0] eng_mem_aw_valid_i,
+    input logic   [NUM_ENG_SRCS-1:0] eng_mem_w_valid_i,
+    input logic                      eng_ar_stage_load,
+    input logic                      ar_take_eng,
+    input logic                      clock_enable
 );
 
   localparam int unsigned NUM_M_IDS = 2 ** M_ID_W;
@@ -296,6 +304,32 @@ module bm_mem_port_checker
 
   a_engine_turn_bound :
   assert property (eng_ar_stage_valid_q && ar_take_trk |-> trk_ar_streak_q < 2'd3);
+
+  // Unit clock gate
+  localparam int unsigned IDLE_CYCLES = 16;
+
+  logic quiet;
+
+  assign quiet = !trk_mem_ar_valid_i && !trk_mem_aw_valid_i && !trk_mem_w_valid_i
+      && eng_mem_ar_valid_i == '0 && eng_mem_aw_valid_i == '0 && eng_mem_w_valid_i == '0
+      && !m_axi_rvalid_i && !m_axi_bvalid_i && !ar_fire && !aw_fire && !w_fire;
+
+  a_gate_covers_ar :
+  assert property (ar_take_trk || ar_take_eng || eng_ar_stage_load || ar_fire |-> clock_enable);
+
+  a_gate_covers_aw_w :
+  assert property (aw_take || aw_fire || w_take || w_order_pop || w_fire |-> clock_enable);
+
+  a_gate_covers_responses :
+  assert property (r_fire || b_fire |-> clock_enable);
+
+  /* verilator lint_off TICKCOUNT */
+  a_gate_closes_when_quiet :
+  assert property (quiet [* IDLE_CYCLES] |-> !clock_enable);
+  /* verilator lint_on TICKCOUNT */
+
+  c_gate_closed_with_reads_out :
+  cover property (!clock_enable && rd_total_q != '0);
 
   // Known control outputs
   a_outputs_known :

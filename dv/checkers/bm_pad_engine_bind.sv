@@ -15,5 +15,6 @@ bind bm_pad_engine bm_pad_engine_checker u_pad_engine_checker (
     .stage_enable        (stage_enable),
     .pad_stage_valid_q   (pad_stage_valid_q),
     .pad_stage_state_q   (pad_stage_state_q),
-    .round_keys          (round_keys)
+    .round_keys          (round_keys),
+    .clock_enable        (clock_enable)
 );

@@ -17,11 +17,13 @@ module bm_pad_engine_checker
     input logic      [AES_ROUNDS:0]                stage_enable,
     input logic      [AES_ROUNDS:0]                pad_stage_valid_q,
     input logic      [AES_ROUNDS:0][  BLOCK_W-1:0] pad_stage_state_q,
-    input logic      [AES_ROUNDS:0][AES_KEY_W-1:0] round_keys
+    input logic      [AES_ROUNDS:0][AES_KEY_W-1:0] round_keys,
+    input logic                                    clock_enable
 );
 
   localparam int unsigned LATENCY = AES_ROUNDS + 1;
   localparam int unsigned COUNT_W = $clog2(LATENCY + 1) + 1;
+  localparam int unsigned IDLE_CYCLES = 16;
 
   logic req_accept;
   logic [COUNT_W-1:0] outstanding_q;
@@ -135,9 +137,26 @@ module bm_pad_engine_checker
   a_rsp_known :
   assert property (pad_rsp_valid_o |-> !$isunknown(pad_rsp_o));
 
+  // Unit clock gate
+  logic quiet;
+
+  assign quiet = !req_pad_valid_i && !ctrl_pad_key_load_i && !ctrl_pad_zeroize_i;
+
+  a_gate_covers_stages :
+  assert property (stage_enable != '0 || pad_stage_valid_q != '0 |-> clock_enable);
+
+  a_gate_covers_keys :
+  assert property (ctrl_pad_key_load_i || ctrl_pad_zeroize_i || key_busy |-> clock_enable);
+
+  a_gate_closes_when_quiet :
+  assert property (quiet [* IDLE_CYCLES] |-> !clock_enable);
+
   /* verilator lint_on TICKCOUNT */
 
   // Cover points
+  c_gate_closed_after_work :
+  cover property (pad_rsp_valid_o ##1 !clock_enable);
+
   c_full_pipeline :
   cover property (pad_stage_valid_q == '1);
 
