@@ -1,0 +1,27 @@
+// Metadata cache checker binding
+bind bm_meta_cache bm_meta_cache_checker u_meta_cache_checker (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .cli_cache_req_valid_i(cli_cache_req_valid_i),
+    .cli_cache_req_i      (cli_cache_req_i),
+    .cache_cli_req_ready_o(cache_cli_req_ready_o),
+    .cache_cli_rsp_valid_o(cache_cli_rsp_valid_o),
+    .cache_cli_rsp_o      (cache_cli_rsp_o),
+    .cache_mem_ar_valid_o (cache_mem_ar_valid_o),
+    .cache_mem_ar_o       (cache_mem_ar_o),
+    .mem_cache_ar_ready_i (mem_cache_ar_ready_i),
+    .cache_mem_aw_valid_o (cache_mem_aw_valid_o),
+    .cache_mem_aw_o       (cache_mem_aw_o),
+    .mem_cache_aw_ready_i (mem_cache_aw_ready_i),
+    .cache_mem_w_valid_o  (cache_mem_w_valid_o),
+    .cache_mem_w_o        (cache_mem_w_o),
+    .mem_cache_w_ready_i  (mem_cache_w_ready_i),
+    .mem_cache_b_valid_i  (mem_cache_b_valid_i),
+    .mem_cache_b_i        (mem_cache_b_i),
+    .ctrl_flush_i         (ctrl_flush_i),
+    .cache_ctrl_idle_o    (cache_ctrl_idle_o),
+    .evict_busy           (u_evict.busy),
+    .evict_line           (u_evict.line_q),
+    .mshr_busy            (u_mshr.busy),
+    .any_line_valid       (|u_lookup.valid_q)
+);

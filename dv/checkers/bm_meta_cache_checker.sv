@@ -1,0 +1,259 @@
+// Metadata cache assertions, bound into bm_meta_cache
+module bm_meta_cache_checker
+  import bm_pkg::*;
+(
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic       [ NUM_META_CLIENTS-1:0] cli_cache_req_valid_i,
+    input meta_req_t                          cli_cache_req_i      [NUM_META_CLIENTS],
+    input logic       [ NUM_META_CLIENTS-1:0] cache_cli_req_ready_o,
+    input logic       [ NUM_META_CLIENTS-1:0] cache_cli_rsp_valid_o,
+    input meta_rsp_t                          cache_cli_rsp_o      [NUM_META_CLIENTS],
+    input logic                               cache_mem_ar_valid_o,
+    input eng_cmd_t                           cache_mem_ar_o,
+    input logic                               mem_cache_ar_ready_i,
+    input logic                               cache_mem_aw_valid_o,
+    input eng_cmd_t                           cache_mem_aw_o,
+    input logic                               mem_cache_aw_ready_i,
+    input logic                               cache_mem_w_valid_o,
+    input eng_w_t                             cache_mem_w_o,
+    input logic                               mem_cache_w_ready_i,
+    input logic                               mem_cache_b_valid_i,
+    input eng_b_t                             mem_cache_b_i,
+    input logic                               ctrl_flush_i,
+    input logic                               cache_ctrl_idle_o,
+    input logic       [NUM_EVICT_ENTRIES-1:0] evict_busy,
+    input line_addr_t [NUM_EVICT_ENTRIES-1:0] evict_line,
+    input logic       [        NUM_MSHRS-1:0] mshr_busy,
+    input logic                               any_line_valid
+);
+
+  localparam int unsigned NUM_TAGS = 2 ** META_TAG_W;
+  localparam int unsigned ENG_IDS = 2 ** ENG_INDEX_W;
+
+  // Open requests by client and tag, with their line and arrival order
+  logic [NUM_META_CLIENTS-1:0][NUM_TAGS-1:0] open_q;
+  line_addr_t open_line_q[NUM_META_CLIENTS][NUM_TAGS];
+  longint unsigned open_order_q[NUM_META_CLIENTS][NUM_TAGS];
+  longint unsigned order_q;
+
+  logic [NUM_META_CLIENTS-1:0] accept;
+  logic [NUM_META_CLIENTS-1:0] counted;
+  logic [NUM_META_CLIENTS-1:0] tag_reused;
+  logic [NUM_META_CLIENTS-1:0] response_unmatched;
+  logic [NUM_META_CLIENTS-1:0] response_overtakes;
+
+  always_comb begin
+    for (int c = 0; c < NUM_META_CLIENTS; c++) begin
+      meta_rsp_t rsp;
+      rsp = cache_cli_rsp_o[c];
+      accept[c] = cli_cache_req_valid_i[c] && cache_cli_req_ready_o[c];
+      counted[c] = accept[c] && (cli_cache_req_i[c].op != META_OP_PREFETCH);
+      tag_reused[c] = counted[c] && open_q[c][cli_cache_req_i[c].tag];
+      response_unmatched[c] = cache_cli_rsp_valid_o[c] && !open_q[c][rsp.tag];
+      response_overtakes[c] = 1'b0;
+      if (cache_cli_rsp_valid_o[c] && open_q[c][rsp.tag]) begin
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          if (open_q[c][t] && open_line_q[c][t] == open_line_q[c][rsp.tag]
+              && open_order_q[c][t] < open_order_q[c][rsp.tag]) begin
+            response_overtakes[c] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q  <= '0;
+      order_q <= '0;
+    end else begin
+      order_q <= order_q + 1;
+      for (int c = 0; c < NUM_META_CLIENTS; c++) begin
+        if (cache_cli_rsp_valid_o[c]) begin
+          open_q[c][cache_cli_rsp_o[c].tag] <= 1'b0;
+        end
+        if (counted[c]) begin
+          open_q[c][cli_cache_req_i[c].tag] <= 1'b1;
+          open_line_q[c][cli_cache_req_i[c].tag] <= cli_cache_req_i[c].line_addr;
+          open_order_q[c][cli_cache_req_i[c].tag] <= order_q;
+        end
+      end
+    end
+  end
+
+  // Downstream lines in flight
+  logic [ENG_IDS-1:0] read_open_q;
+  logic [ENG_IDS-1:0] write_open_q;
+  line_addr_t write_line_q[ENG_IDS];
+  logic ar_fire;
+  logic aw_fire;
+  logic fill_during_write;
+  logic second_write;
+  logic [$clog2(NUM_MSHRS+1)-1:0] mshrs_in_use;
+  logic evict_duplicate;
+
+  assign ar_fire = cache_mem_ar_valid_o && mem_cache_ar_ready_i;
+  assign aw_fire = cache_mem_aw_valid_o && mem_cache_aw_ready_i;
+
+  always_comb begin
+    fill_during_write = 1'b0;
+    second_write = 1'b0;
+    for (int i = 0; i < ENG_IDS; i++) begin
+      if (write_open_q[i] && ar_fire && write_line_q[i] == cache_mem_ar_o.line_addr) begin
+        fill_during_write = 1'b1;
+      end
+      if (write_open_q[i] && aw_fire && write_line_q[i] == cache_mem_aw_o.line_addr) begin
+        second_write = 1'b1;
+      end
+    end
+    mshrs_in_use = '0;
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      mshrs_in_use += $bits(mshrs_in_use)'(mshr_busy[m]);
+    end
+    evict_duplicate = 1'b0;
+    for (int e = 0; e < NUM_EVICT_ENTRIES; e++) begin
+      for (int f = e + 1; f < NUM_EVICT_ENTRIES; f++) begin
+        if (evict_busy[e] && evict_busy[f] && evict_line[e] == evict_line[f]) begin
+          evict_duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_open_q  <= '0;
+      write_open_q <= '0;
+    end else begin
+      if (mem_cache_b_valid_i) begin
+        write_open_q[mem_cache_b_i.index] <= 1'b0;
+      end
+      if (ar_fire) begin
+        read_open_q[cache_mem_ar_o.index] <= 1'b1;
+      end
+      if (aw_fire) begin
+        write_open_q[cache_mem_aw_o.index] <= 1'b1;
+        write_line_q[cache_mem_aw_o.index] <= cache_mem_aw_o.line_addr;
+      end
+    end
+  end
+
+  // Fill ends are not visible here, so an index is only checked against its own AR
+  logic unused_read_open;
+  assign unused_read_open = ^read_open_q;
+
+  // Requests and responses
+  for (genvar c = 0; c < NUM_META_CLIENTS; c++) begin : g_client
+    meta_req_t request;
+    assign request = cli_cache_req_i[c];
+
+    a_tag_unique :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !tag_reused[c])
+    else $error("client %0d reused an open request tag", c);
+
+    a_one_response :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !response_unmatched[c])
+    else $error("client %0d got a response with no open READ or WRITE", c);
+
+    a_line_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !response_overtakes[c])
+    else $error("client %0d got a response ahead of an older request to the same line", c);
+
+    // Compare against a registered copy, which both simulators sample the same way
+    logic held_q;
+    meta_req_t held_request_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q <= 1'b0;
+      end else begin
+        held_q <= cli_cache_req_valid_i[c] && !cache_cli_req_ready_o[c];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      held_request_q <= request;
+    end
+
+    a_request_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held_q |-> cli_cache_req_valid_i[c] && request == held_request_q)
+    else $error("client %0d changed a request before it was taken", c);
+  end
+
+  a_idle_means_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cache_ctrl_idle_o |-> open_q == '0)
+  else $error("cache idle with a request unanswered");
+
+  // Engine port handshakes
+  a_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cache_mem_ar_valid_o && !mem_cache_ar_ready_i |=> cache_mem_ar_valid_o
+      && $stable(
+      cache_mem_ar_o
+  ))
+  else $error("fill request changed before it was taken");
+
+  a_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cache_mem_aw_valid_o && !mem_cache_aw_ready_i |=> cache_mem_aw_valid_o
+      && $stable(
+      cache_mem_aw_o
+  ))
+  else $error("write-back request changed before it was taken");
+
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cache_mem_w_valid_o && !mem_cache_w_ready_i |=> cache_mem_w_valid_o
+      && $stable(
+      cache_mem_w_o
+  ))
+  else $error("write-back beat changed before it was taken");
+
+  // Downstream traffic per metadata line
+  a_fill_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_fire |-> cache_mem_ar_o.index < ENG_INDEX_W'(NUM_MSHRS))
+  else $error("fill with an index past the miss registers");
+
+  a_writeback_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_fire |-> cache_mem_aw_o.index >= ENG_INDEX_W'(NUM_MSHRS) && !write_open_q[cache_mem_aw_o.index])
+  else $error("write-back with an index outside the buffer or already in flight");
+
+  a_no_fill_during_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !fill_during_write)
+  else $error("fill of a line whose write-back is in flight");
+
+  a_one_write_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !second_write)
+  else $error("second write-back of one line in flight");
+
+  a_mshr_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mshrs_in_use <= $bits(
+      mshrs_in_use
+  )'(NUM_MSHRS))
+  else $error("more miss registers in use than exist");
+
+  a_one_entry_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !evict_duplicate)
+  else $error("two eviction-buffer entries for one line");
+
+  a_idle_means_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cache_ctrl_idle_o |-> mshr_busy == '0 && evict_busy == '0)
+  else $error("cache idle with a miss register or eviction entry in use");
+
+  // Flush: only when idle, and it leaves nothing behind
+  a_flush_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_flush_i |-> cache_ctrl_idle_o)
+  else $error("flush while the cache is busy");
+
+  a_flush_empties :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_flush_i |=> cache_ctrl_idle_o && !any_line_valid && !cache_mem_ar_valid_o
+      && !cache_mem_aw_valid_o && !cache_mem_w_valid_o && cache_cli_rsp_valid_o == '0)
+  else $error("flush left lines or started traffic");
+
+endmodule

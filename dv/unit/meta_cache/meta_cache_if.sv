@@ -1,0 +1,30 @@
+// Metadata cache unit testbench signals
+interface meta_cache_if (
+    input logic clk
+);
+  import bm_pkg::*;
+
+  logic rst_n;
+  logic [NUM_META_CLIENTS-1:0] req_valid;
+  meta_req_t req[NUM_META_CLIENTS];
+  logic [NUM_META_CLIENTS-1:0] req_ready;
+  logic [NUM_META_CLIENTS-1:0] rsp_valid;
+  meta_rsp_t rsp[NUM_META_CLIENTS];
+  logic ar_valid;
+  eng_cmd_t ar;
+  logic ar_ready;
+  logic r_valid;
+  eng_r_t r;
+  logic aw_valid;
+  eng_cmd_t aw;
+  logic aw_ready;
+  logic w_valid;
+  eng_w_t w;
+  logic w_ready;
+  logic b_valid;
+  eng_b_t b;
+  logic flush;
+  logic idle;
+  logic fault_valid;
+  fault_t fault;
+endinterface

@@ -1,0 +1,563 @@
+// Reference model, clients and memory model of the metadata cache testbench
+package meta_cache_tb_pkg;
+  import bm_pkg::*;
+
+  typedef logic [BEATS_PER_LINE-1:0][AXI_DATA_W-1:0] line_data_t;
+  typedef logic [LINE_ADDR_W+1:0] use_key_t;
+
+  localparam int unsigned NUM_TAGS = 2 ** META_TAG_W;
+  localparam logic [META_TAG_W-1:0] PREFETCH_TAG = '1;
+  localparam int unsigned FILL_IDS = NUM_MSHRS;
+  localparam int unsigned ENG_IDS = 2 ** ENG_INDEX_W;
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] random_word();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  // Line contents, zero until written
+  class line_store;
+    line_data_t lines[line_addr_t];
+
+    function line_data_t get(line_addr_t line);
+      if (lines.exists(line)) return lines[line];
+      return '0;
+    endfunction
+
+    function void put(line_addr_t line, line_data_t data);
+      lines[line] = data;
+    endfunction
+
+    function void write_word(line_addr_t line, logic [BEAT_W-1:0] word, logic [1:0] wmask,
+                             logic [AXI_DATA_W-1:0] wdata);
+      line_data_t data;
+      data = get(line);
+      if (wmask[0]) data[word][TAG_W-1:0] = wdata[TAG_W-1:0];
+      if (wmask[1]) data[word][AXI_DATA_W-1:TAG_W] = wdata[AXI_DATA_W-1:TAG_W];
+      lines[line] = data;
+    endfunction
+  endclass
+
+  // Expected contents and the rule that keeps cross-client expectations exact: a client writes a
+  // line only while no other client has a request on it, and reads it only while no other client
+  // has a write on it. Within one client the cache keeps per-line order, so anything goes.
+  class scoreboard;
+    line_store expected;
+    int unsigned reads_out[use_key_t];
+    int unsigned writes_out[use_key_t];
+    int unsigned fill_errors[line_addr_t];
+    bit read_errors_allowed;
+    int unsigned errors;
+    int unsigned checks;
+
+    function new();
+      expected = new();
+    endfunction
+
+    function use_key_t key(line_addr_t line, int unsigned client);
+      return {line, 2'(client)};
+    endfunction
+
+    function int unsigned count(int unsigned table_sel, line_addr_t line, int unsigned client);
+      use_key_t k;
+      k = key(line, client);
+      if (table_sel == 0) return reads_out.exists(k) ? reads_out[k] : 0;
+      return writes_out.exists(k) ? writes_out[k] : 0;
+    endfunction
+
+    function bit may_issue(line_addr_t line, int unsigned client, meta_op_e op);
+      for (int unsigned c = 0; c < NUM_META_CLIENTS; c++) begin
+        if (c == client) continue;
+        if (count(1, line, c) != 0) return 0;
+        if (op == META_OP_WRITE && count(0, line, c) != 0) return 0;
+      end
+      return 1;
+    endfunction
+
+    function void track(line_addr_t line, int unsigned client, meta_op_e op, int delta);
+      use_key_t k;
+      k = key(line, client);
+      if (op == META_OP_READ) begin
+        reads_out[k] = count(0, line, client) + delta;
+      end else begin
+        writes_out[k] = count(1, line, client) + delta;
+      end
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      $error("%s", message);
+    endfunction
+
+    function void forget_uses();
+      reads_out.delete();
+      writes_out.delete();
+    endfunction
+  endclass
+
+  // One client: random or directed requests, and a check of every response
+  class meta_client;
+    int unsigned index;
+    scoreboard sb;
+    line_addr_t pool[$];
+    meta_class_e line_cls[line_addr_t];
+
+    bit valid;
+    meta_req_t req;
+    bit out_valid[NUM_TAGS];
+    meta_req_t out_req[NUM_TAGS];
+    logic [AXI_DATA_W-1:0] out_expect[NUM_TAGS];
+    int unsigned outstanding;
+    int unsigned to_issue;
+    meta_req_t directed[$];
+    int unsigned issue_percent;
+    int unsigned max_outstanding;
+    bit reads_only;
+
+    int unsigned reads;
+    int unsigned writes;
+    int unsigned prefetches;
+    int unsigned responses;
+    int unsigned error_responses;
+    longint offered_at[NUM_TAGS];
+    longint cycle;
+    int unsigned fastest_read;
+
+    function new(int unsigned index, scoreboard sb);
+      this.index = index;
+      this.sb = sb;
+      issue_percent = 50;
+      max_outstanding = 8;
+      fastest_read = '1;
+      forget();
+    endfunction
+
+    function void forget();
+      valid = 0;
+      outstanding = 0;
+      to_issue = 0;
+      directed.delete();
+      foreach (out_valid[t]) out_valid[t] = 0;
+    endfunction
+
+    function meta_class_e class_of(line_addr_t line);
+      return meta_class_e'(line % 3);
+    endfunction
+
+    function void on_accept();
+      valid = 0;
+    endfunction
+
+    function void on_response(meta_rsp_t rsp);
+      meta_req_t request;
+      responses++;
+      if (!out_valid[rsp.tag]) begin
+        sb.fail($sformatf("client %0d: response with tag %0d that has no request", index, rsp.tag));
+        return;
+      end
+      request = out_req[rsp.tag];
+      sb.checks++;
+      if (rsp.err) begin
+        error_responses++;
+        if (!sb.read_errors_allowed || request.op != META_OP_READ || !sb.fill_errors.exists(
+                request.line_addr
+            )) begin
+          sb.fail($sformatf(
+                  "client %0d: error response for line %h op %s",
+                  index,
+                  request.line_addr,
+                  request.op.name()
+                  ));
+        end else if (rsp.rdata != '0) begin
+          sb.fail($sformatf("client %0d: error response with data", index));
+        end
+      end else if (request.op == META_OP_READ && rsp.rdata != out_expect[rsp.tag]) begin
+        sb.fail($sformatf(
+                "client %0d: line %h word %0d read %h, expected %h",
+                index,
+                request.line_addr,
+                request.word,
+                rsp.rdata,
+                out_expect[rsp.tag]
+                ));
+      end
+      if (request.op == META_OP_READ && !rsp.err && cycle - offered_at[rsp.tag] < fastest_read) begin
+        fastest_read = int'(cycle - offered_at[rsp.tag]);
+      end
+      sb.track(request.line_addr, index, request.op, -1);
+      out_valid[rsp.tag] = 0;
+      outstanding--;
+    endfunction
+
+    function bit free_tag(output logic [META_TAG_W-1:0] tag);
+      int unsigned start;
+      start = $urandom_range(NUM_TAGS - 2, 0);
+      for (int unsigned k = 0; k < NUM_TAGS - 1; k++) begin
+        int unsigned t;
+        t = (start + k) % (NUM_TAGS - 1);
+        if (!out_valid[t]) begin
+          tag = META_TAG_W'(t);
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // Expected values are taken when a request is first offered, which is its place in this
+    // client's order
+    function void offer(meta_req_t request);
+      valid = 1;
+      req   = request;
+      if (request.op == META_OP_PREFETCH) begin
+        prefetches++;
+        return;
+      end
+      out_valid[request.tag] = 1;
+      out_req[request.tag] = request;
+      offered_at[request.tag] = cycle;
+      outstanding++;
+      sb.track(request.line_addr, index, request.op, 1);
+      if (request.op == META_OP_READ) begin
+        reads++;
+        out_expect[request.tag] = sb.expected.get(request.line_addr) [request.word];
+      end else begin
+        writes++;
+        sb.expected.write_word(request.line_addr, request.word, request.wmask, request.wdata);
+      end
+    endfunction
+
+    function meta_req_t make(line_addr_t line, meta_op_e op);
+      meta_req_t request;
+      request.op = op;
+      request.cls = class_of(line);
+      request.line_addr = line;
+      request.word = BEAT_W'($urandom_range(BEATS_PER_LINE - 1, 0));
+      request.wmask = 2'($urandom_range(3, 1));
+      request.wdata = (op == META_OP_WRITE) ? random_word() : '0;
+      request.tag = PREFETCH_TAG;
+      return request;
+    endfunction
+
+    function void plan();
+      meta_req_t request;
+      logic [META_TAG_W-1:0] tag;
+      int unsigned roll;
+      if (valid) return;
+
+      if (directed.size() > 0) begin
+        if (outstanding != 0) return;
+        request = directed[0];
+        if (request.op != META_OP_PREFETCH) begin
+          if (!free_tag(tag)) return;
+          request.tag = tag;
+        end
+        void'(directed.pop_front());
+        offer(request);
+        return;
+      end
+
+      if (to_issue == 0 || outstanding >= max_outstanding || !chance(issue_percent)) return;
+      roll = $urandom_range(99, 0);
+      request = make(
+          pool[$urandom_range(
+              pool.size()-1, 0
+          )],
+          (roll < 10) ? META_OP_PREFETCH : (reads_only || roll < 55) ? META_OP_READ : META_OP_WRITE
+      );
+      if (!sb.may_issue(request.line_addr, index, request.op)) return;
+      if (request.op != META_OP_PREFETCH) begin
+        if (!free_tag(tag)) return;
+        request.tag = tag;
+      end
+      to_issue--;
+      offer(request);
+    endfunction
+  endclass
+
+  typedef struct {
+    logic [ENG_INDEX_W-1:0] index;
+    line_addr_t line;
+    line_data_t data;
+    bit err;
+    int unsigned err_beat;
+    longint due;
+  } fill_t;
+
+  typedef struct {
+    logic [ENG_INDEX_W-1:0] index;
+    line_addr_t line;
+    line_data_t data;
+    int unsigned beats;
+    longint due;
+  } write_t;
+
+  typedef struct {
+    fault_type_e fault_type;
+    line_addr_t  line;
+  } fault_expect_t;
+
+  // Memory on the engine ports: random ready, latency and beat gaps, no read interleaving
+  class meta_memory;
+    virtual meta_cache_if vif;
+    scoreboard sb;
+    line_store mem;
+
+    fill_t fills[$];
+    bit burst_active;
+    fill_t burst;
+    int unsigned burst_beat;
+    write_t writes[$];
+    write_t responses[$];
+    bit fill_busy[ENG_IDS];
+    bit write_busy[ENG_IDS];
+    int unsigned write_lines[line_addr_t];
+    fault_expect_t faults[$];
+
+    int unsigned ar_percent;
+    int unsigned aw_percent;
+    int unsigned w_percent;
+    int unsigned beat_percent;
+    int unsigned latency_min;
+    int unsigned latency_max;
+    int unsigned read_error_percent;
+    int unsigned write_error_percent;
+
+    bit ar_ready;
+    bit aw_ready;
+    bit w_ready;
+    bit r_valid;
+    eng_r_t r;
+    bit b_valid;
+    eng_b_t b;
+
+    int unsigned fills_done;
+    int unsigned writebacks_done;
+
+    function new(virtual meta_cache_if vif, scoreboard sb);
+      this.vif = vif;
+      this.sb = sb;
+      mem = new();
+      ar_percent = 70;
+      aw_percent = 70;
+      w_percent = 70;
+      beat_percent = 80;
+      latency_min = 2;
+      latency_max = 30;
+      forget();
+    endfunction
+
+    // A reset of the memory side drops everything in flight, written data included
+    function void forget();
+      fills.delete();
+      writes.delete();
+      responses.delete();
+      write_lines.delete();
+      faults.delete();
+      burst_active = 0;
+      foreach (fill_busy[i]) fill_busy[i] = 0;
+      foreach (write_busy[i]) write_busy[i] = 0;
+      ar_ready = 0;
+      aw_ready = 0;
+      w_ready  = 0;
+      r_valid  = 0;
+      b_valid  = 0;
+    endfunction
+
+    function bit quiet();
+      return fills.size() == 0 && !burst_active && writes.size() == 0 && responses.size() == 0;
+    endfunction
+
+    function void check_fault(fault_t fault);
+      for (int i = 0; i < faults.size(); i++) begin
+        if (faults[i].fault_type == fault.fault_type &&
+            {faults[i].line, LINE_OFFSET_W'(0)} == fault.addr) begin
+          if (fault.fatal != (fault.fault_type == FAULT_META_WRITE)) begin
+            sb.fail($sformatf("fault %s with fatal %0d", fault.fault_type.name(), fault.fatal));
+          end
+          faults.delete(i);
+          return;
+        end
+      end
+      sb.fail($sformatf("unexpected fault %s at %h", fault.fault_type.name(), fault.addr));
+    endfunction
+
+    function void sample (longint cycle);
+      fill_t fill;
+      if (vif.ar_valid && vif.ar_ready) begin
+        fill.index = vif.ar.index;
+        fill.line  = vif.ar.line_addr;
+        if (int'(fill.index) >= FILL_IDS || fill_busy[fill.index]) begin
+          sb.fail($sformatf("fill with index %0d", fill.index));
+        end
+        if (write_lines.exists(fill.line) && write_lines[fill.line] != 0) begin
+          sb.fail($sformatf("fill of line %h while its write-back is in flight", fill.line));
+        end
+        fill_busy[fill.index] = 1;
+        fill.data = mem.get(fill.line);
+        fill.err = chance(read_error_percent);
+        fill.err_beat = $urandom_range(BEATS_PER_LINE - 1, 0);
+        fill.due = cycle + longint'($urandom_range(latency_max, latency_min));
+        fills.push_back(fill);
+      end
+
+      if (vif.aw_valid && vif.aw_ready) begin
+        write_t write;
+        write.index = vif.aw.index;
+        write.line  = vif.aw.line_addr;
+        write.beats = 0;
+        if (int'(write.index) < FILL_IDS || write_busy[write.index]) begin
+          sb.fail($sformatf("write-back with index %0d", write.index));
+        end
+        if (write_lines.exists(write.line) && write_lines[write.line] != 0) begin
+          sb.fail($sformatf("second write-back of line %h in flight", write.line));
+        end
+        write_busy[write.index] = 1;
+        write_lines[write.line] = 1;
+        writes.push_back(write);
+      end
+
+      if (vif.w_valid && vif.w_ready) begin
+        write_t write;
+        write = writes[0];
+        write.data[write.beats] = vif.w.data;
+        if (vif.w.last != (write.beats == BEATS_PER_LINE - 1)) begin
+          sb.fail($sformatf("write-back beat %0d with last %0d", write.beats, vif.w.last));
+        end
+        write.beats++;
+        if (write.beats == BEATS_PER_LINE) begin
+          write.due = cycle + longint'($urandom_range(latency_max, latency_min));
+          responses.push_back(write);
+          void'(writes.pop_front());
+        end else begin
+          writes[0] = write;
+        end
+      end
+    endfunction
+
+    function void plan(longint cycle);
+      ar_ready = chance(ar_percent);
+      aw_ready = chance(aw_percent);
+      w_ready  = writes.size() > 0 && chance(w_percent);
+
+      // Read data, one burst at a time
+      r_valid  = 0;
+      if (!burst_active && fills.size() > 0) begin
+        int unsigned pick;
+        pick = $urandom_range(fills.size() - 1, 0);
+        if (fills[pick].due <= cycle) begin
+          burst = fills[pick];
+          fills.delete(pick);
+          burst_active = 1;
+          burst_beat   = 0;
+        end
+      end
+      if (burst_active && chance(beat_percent)) begin
+        r_valid = 1;
+        r.index = burst.index;
+        // A failed burst carries junk, so a line installed from it reads wrong
+        r.data  = burst.err ? random_word() : burst.data[burst_beat];
+        r.beat  = BEAT_W'(burst_beat);
+        r.last  = (burst_beat == BEATS_PER_LINE - 1);
+        r.resp  = (burst.err && burst_beat == burst.err_beat) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        burst_beat++;
+        if (burst_beat == BEATS_PER_LINE) begin
+          burst_active = 0;
+          fill_busy[burst.index] = 0;
+          fills_done++;
+          if (burst.err) begin
+            fault_expect_t fault;
+            fault.fault_type = FAULT_META_READ;
+            fault.line = burst.line;
+            faults.push_back(fault);
+            sb.fill_errors[burst.line] = 1;
+          end
+        end
+      end
+
+      // Write responses; the data lands whatever the response says
+      b_valid = 0;
+      if (responses.size() > 0 && responses[0].due <= cycle) begin
+        write_t write;
+        write   = responses.pop_front();
+        b_valid = 1;
+        b.index = write.index;
+        b.resp  = chance(write_error_percent) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        mem.put(write.line, write.data);
+        write_busy[write.index] = 0;
+        write_lines[write.line] = 0;
+        writebacks_done++;
+        if (b.resp != AXI_RESP_OKAY) begin
+          fault_expect_t fault;
+          fault.fault_type = FAULT_META_WRITE;
+          fault.line = write.line;
+          faults.push_back(fault);
+        end
+      end
+    endfunction
+  endclass
+
+  // Clients, memory and checks, stepped once a clock edge
+  class meta_env;
+    virtual meta_cache_if vif;
+    scoreboard sb;
+    meta_client clients[NUM_META_CLIENTS];
+    meta_memory memory;
+    longint cycle;
+
+    function new(virtual meta_cache_if vif);
+      this.vif = vif;
+      sb = new();
+      memory = new(vif, sb);
+      foreach (clients[c]) clients[c] = new(c, sb);
+    endfunction
+
+    function int unsigned outstanding();
+      int unsigned total;
+      total = 0;
+      foreach (clients[c]) total += clients[c].outstanding + clients[c].valid;
+      return total;
+    endfunction
+
+    function bit clients_done();
+      foreach (clients[c]) begin
+        if (clients[c].to_issue != 0 || clients[c].directed.size() != 0) return 0;
+      end
+      return outstanding() == 0;
+    endfunction
+
+    // The testbench works between edges: it plans what to present at the next edge, drives it,
+    // and then resolves that edge's handshakes against the cache outputs, which never depend
+    // on its inputs within a cycle.
+    function void plan();
+      cycle++;
+      if (!vif.rst_n) return;
+      foreach (clients[c]) begin
+        clients[c].cycle = cycle;
+        clients[c].plan();
+      end
+      memory.plan(cycle);
+    endfunction
+
+    function void resolve();
+      if (!vif.rst_n) return;
+      if (vif.fault_valid) memory.check_fault(vif.fault);
+      foreach (clients[c]) begin
+        if (vif.rsp_valid[c]) clients[c].on_response(vif.rsp[c]);
+        if (vif.req_valid[c] && vif.req_ready[c]) clients[c].on_accept();
+      end
+      memory.sample(cycle);
+    endfunction
+
+    // After a reset the cache holds nothing, so reads return what memory holds
+    function void forget();
+      foreach (clients[c]) clients[c].forget();
+      memory.forget();
+      sb.forget_uses();
+      sb.expected.lines = memory.mem.lines;
+    endfunction
+  endclass
+
+endpackage

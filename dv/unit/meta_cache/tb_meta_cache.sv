@@ -1,0 +1,354 @@
+// Metadata cache unit testbench
+module tb_meta_cache #(
+    parameter int unsigned CACHE_KB = 16
+);
+  import bm_pkg::*;
+  import meta_cache_tb_pkg::*;
+
+  localparam int unsigned SETS = CACHE_KB * 1024 / (LINE_BYTES * META_WAYS);
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned TAG_W = LINE_ADDR_W - SET_W;
+  localparam int unsigned HOT_SETS = 3;
+  localparam int unsigned HOT_TAGS = 8;
+  localparam int unsigned COLD_LINES = 12;
+  localparam int unsigned SWEEP_LINES = 2 * META_WAYS;
+  localparam int unsigned RANDOM_REQUESTS = 1200;
+  localparam int unsigned WAIT_LIMIT = 200000;
+
+  logic clk;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  meta_cache_if vif (.clk(clk));
+
+  bm_meta_cache #(
+      .CACHE_KB(CACHE_KB)
+  ) dut (
+      .clk_i                   (clk),
+      .rst_ni                  (vif.rst_n),
+      .cli_cache_req_valid_i   (vif.req_valid),
+      .cli_cache_req_i         (vif.req),
+      .cache_cli_req_ready_o   (vif.req_ready),
+      .cache_cli_rsp_valid_o   (vif.rsp_valid),
+      .cache_cli_rsp_o         (vif.rsp),
+      .cache_mem_ar_valid_o    (vif.ar_valid),
+      .cache_mem_ar_o          (vif.ar),
+      .mem_cache_ar_ready_i    (vif.ar_ready),
+      .mem_cache_r_valid_i     (vif.r_valid),
+      .mem_cache_r_i           (vif.r),
+      .cache_mem_aw_valid_o    (vif.aw_valid),
+      .cache_mem_aw_o          (vif.aw),
+      .mem_cache_aw_ready_i    (vif.aw_ready),
+      .cache_mem_w_valid_o     (vif.w_valid),
+      .cache_mem_w_o           (vif.w),
+      .mem_cache_w_ready_i     (vif.w_ready),
+      .mem_cache_b_valid_i     (vif.b_valid),
+      .mem_cache_b_i           (vif.b),
+      .ctrl_flush_i            (vif.flush),
+      .cache_ctrl_idle_o       (vif.idle),
+      .cache_ctrl_fault_valid_o(vif.fault_valid),
+      .cache_ctrl_fault_o      (vif.fault)
+  );
+
+  meta_env env;
+
+  // Stimulus for the next edge
+  always @(negedge clk) begin
+    if (env != null) begin
+      env.plan();
+      for (int c = 0; c < NUM_META_CLIENTS; c++) begin
+        vif.req_valid[c] = env.clients[c].valid;
+        vif.req[c] = env.clients[c].req;
+      end
+      vif.ar_ready = env.memory.ar_ready;
+      vif.aw_ready = env.memory.aw_ready;
+      vif.w_ready = env.memory.w_ready;
+      vif.r_valid = env.memory.r_valid;
+      vif.r = env.memory.r;
+      vif.b_valid = env.memory.b_valid;
+      vif.b = env.memory.b;
+      env.resolve();
+    end
+  end
+
+  // Stimulus coverage, read from the decision stage
+  int unsigned seen_miss;
+  int unsigned seen_merge;
+  int unsigned seen_dirty_victim;
+  int unsigned seen_take_back;
+  int unsigned seen_writeback_wait;
+  int unsigned seen_resource_wait;
+  int unsigned seen_replay;
+
+  always @(negedge clk) begin
+    if (vif.rst_n) begin
+      seen_miss += int'(dut.commit_alloc);
+      seen_merge += int'(dut.commit_merge);
+      seen_dirty_victim += int'(dut.commit_alloc && dut.victim_dirty);
+      seen_take_back += int'(dut.commit_take);
+      seen_writeback_wait += int'(dut.commit_bounce && dut.evict_match && !dut.evict_match_queued);
+      seen_resource_wait += int'(dut.commit_bounce && !dut.evict_match);
+      seen_replay += int'(dut.commit_replay);
+    end
+  end
+
+  line_addr_t lines[$];
+  logic [SET_W-1:0] sets_used[$];
+  int unsigned group_errors;
+  int unsigned failed_groups;
+
+  function automatic line_addr_t make_line(logic [TAG_W-1:0] tag, logic [SET_W-1:0] set);
+    return {tag, set};
+  endfunction
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_for_clients(string what);
+    int unsigned waited;
+    waited = 0;
+    while (!env.clients_done()) begin
+      @(posedge clk);
+      waited++;
+      if (waited > WAIT_LIMIT) begin
+        env.sb.fail($sformatf("%s: %0d requests still open", what, env.outstanding()));
+        return;
+      end
+    end
+  endtask
+
+  // Idle is sampled between edges, after the testbench has resolved the edge before, and must
+  // hold for a few cycles so that a request taken at the last edge is seen
+  task automatic wait_for_idle(string what);
+    int unsigned waited;
+    int unsigned quiet_cycles;
+    waited = 0;
+    quiet_cycles = 0;
+    while (quiet_cycles < 3) begin
+      @(negedge clk);
+      #1;
+      waited++;
+      quiet_cycles = (vif.idle && env.memory.quiet() && env.clients_done()) ? quiet_cycles + 1 : 0;
+      if (waited > WAIT_LIMIT) begin
+        env.sb.fail($sformatf("%s: cache never went idle", what));
+        return;
+      end
+    end
+    wait_cycles(4);
+    if (!vif.idle) env.sb.fail($sformatf("%s: idle dropped without a request", what));
+  endtask
+
+  task automatic random_traffic(int unsigned requests, bit reads_only);
+    foreach (env.clients[c]) begin
+      env.clients[c].pool = lines;
+      env.clients[c].reads_only = reads_only;
+      env.clients[c].issue_percent = $urandom_range(90, 20);
+      env.clients[c].max_outstanding = $urandom_range(12, 1);
+      env.clients[c].to_issue = requests;
+    end
+  endtask
+
+  task automatic memory_knobs(bit slow);
+    env.memory.ar_percent = $urandom_range(100, slow ? 10 : 50);
+    env.memory.aw_percent = $urandom_range(100, slow ? 10 : 50);
+    env.memory.w_percent = $urandom_range(100, slow ? 10 : 50);
+    env.memory.beat_percent = $urandom_range(100, slow ? 30 : 70);
+    env.memory.latency_min = slow ? 20 : 1;
+    env.memory.latency_max = slow ? 120 : 24;
+  endtask
+
+  task automatic directed(int unsigned client, line_addr_t line, meta_op_e op,
+                          logic [BEAT_W-1:0] word, logic [AXI_DATA_W-1:0] wdata);
+    meta_req_t request;
+    request = env.clients[client].make(line, op);
+    request.word = word;
+    request.wmask = 2'b11;
+    request.wdata = wdata;
+    env.clients[client].directed.push_back(request);
+  endtask
+
+  task automatic report(string group);
+    if (env.sb.errors == group_errors) begin
+      $display("PASS %s", group);
+    end else begin
+      $display("FAIL %s (%0d errors)", group, env.sb.errors - group_errors);
+      failed_groups++;
+    end
+    group_errors = env.sb.errors;
+  endtask
+
+  // Reset is applied between edges so that no edge sees the models half cleared
+  task automatic reset_cycles(int unsigned count);
+    @(negedge clk);
+    vif.rst_n = 1'b0;
+    env.forget();
+    wait_cycles(count);
+    @(negedge clk);
+    vif.rst_n = 1'b1;
+  endtask
+
+  function automatic bit set_used(logic [SET_W-1:0] set);
+    foreach (sets_used[s]) begin
+      if (sets_used[s] == set) return 1;
+    end
+    return 0;
+  endfunction
+
+  initial begin
+    logic [TAG_W-1:0] base_tag;
+    logic [SET_W-1:0] set;
+    line_data_t memory_line;
+
+    env = new(vif);
+    vif.rst_n = 1'b0;
+    vif.flush = 1'b0;
+    vif.req_valid = '0;
+    vif.ar_ready = 1'b0;
+    vif.aw_ready = 1'b0;
+    vif.w_ready = 1'b0;
+    vif.r_valid = 1'b0;
+    vif.b_valid = 1'b0;
+    group_errors = 0;
+    failed_groups = 0;
+
+    // Lines: a few crowded sets force misses, merges and evictions, the rest are spread out
+    base_tag = TAG_W'({$urandom(), $urandom()});
+    while (sets_used.size() < HOT_SETS) begin
+      set = SET_W'($urandom_range(SETS - 1, 0));
+      if (!set_used(set)) sets_used.push_back(set);
+    end
+    foreach (sets_used[s]) begin
+      for (int unsigned t = 0; t < HOT_TAGS; t++) begin
+        lines.push_back(make_line(base_tag + TAG_W'(t), sets_used[s]));
+      end
+    end
+    for (int unsigned k = 0; k < COLD_LINES; k++) begin
+      set = SET_W'($urandom_range(SETS - 1, 0));
+      lines.push_back(make_line(base_tag + TAG_W'(HOT_TAGS + k), set));
+      if (!set_used(set)) sets_used.push_back(set);
+    end
+
+    wait_cycles(5);
+    @(negedge clk);
+    vif.rst_n = 1'b1;
+    wait_cycles(2);
+
+    // Random traffic, memory fast and then slow
+    memory_knobs(0);
+    random_traffic(RANDOM_REQUESTS, 0);
+    wait_for_clients("random traffic, fast memory");
+    wait_for_idle("random traffic, fast memory");
+    report("random traffic, fast memory");
+
+    memory_knobs(1);
+    random_traffic(RANDOM_REQUESTS / 2, 0);
+    wait_for_clients("random traffic, slow memory");
+    wait_for_idle("random traffic, slow memory");
+    report("random traffic, slow memory");
+
+    // Reset in mid-traffic, then an access in the first cycle after it
+    memory_knobs(0);
+    random_traffic(RANDOM_REQUESTS, 0);
+    wait_cycles($urandom_range(3000, 500));
+    reset_cycles(3);
+    directed(0, lines[0], META_OP_READ, 2'd1, '0);
+    memory_knobs(0);
+    random_traffic(RANDOM_REQUESTS / 2, 0);
+    wait_for_clients("reset under traffic");
+    wait_for_idle("reset under traffic");
+    report("reset under traffic");
+
+    // Fill and write-back errors under read-only traffic
+    env.sb.read_errors_allowed = 1;
+    env.memory.read_error_percent = 20;
+    env.memory.write_error_percent = 30;
+    random_traffic(RANDOM_REQUESTS / 2, 1);
+    wait_for_clients("metadata read and write errors");
+    wait_for_idle("metadata read and write errors");
+    wait_cycles(8);
+    env.memory.read_error_percent = 0;
+    env.memory.write_error_percent = 0;
+    env.sb.read_errors_allowed = 0;
+    if (env.memory.faults.size() != 0) begin
+      env.sb.fail($sformatf("%0d faults never reported", env.memory.faults.size()));
+    end
+    report("metadata read and write errors");
+
+    // Eight new lines through every set in use push every written line back to memory
+    foreach (sets_used[s]) begin
+      for (int unsigned k = 0; k < SWEEP_LINES; k++) begin
+        directed(0, make_line(~base_tag - TAG_W'(k), sets_used[s]), META_OP_READ, 2'd0, '0);
+      end
+    end
+    wait_for_clients("drain by eviction");
+    wait_for_idle("drain by eviction");
+    foreach (lines[i]) begin
+      if (env.memory.mem.get(lines[i]) != env.sb.expected.get(lines[i])) begin
+        env.sb.fail($sformatf(
+                    "memory holds %h for line %h, expected %h",
+                    env.memory.mem.get(
+                        lines[i]
+                    ),
+                    lines[i],
+                    env.sb.expected.get(
+                        lines[i]
+                    )
+                    ));
+      end
+    end
+    report("memory consistent after drain");
+
+    // Every word of every line reads back
+    foreach (lines[i]) begin
+      for (int unsigned w = 0; w < BEATS_PER_LINE; w++) begin
+        directed(i % NUM_META_CLIENTS, lines[i], META_OP_READ, BEAT_W'(w), '0);
+      end
+    end
+    wait_for_clients("final read-back");
+    wait_for_idle("final read-back");
+    report("final read-back");
+
+    // A flush drops a dirty line without writing it back
+    directed(1, lines[1], META_OP_WRITE, 2'd2, random_word());
+    wait_for_clients("flush");
+    wait_for_idle("flush");
+    memory_line = env.memory.mem.get(lines[1]);
+    @(negedge clk);
+    vif.flush = 1'b1;
+    @(negedge clk);
+    vif.flush = 1'b0;
+    @(negedge clk);
+    if (!vif.idle) env.sb.fail("flush left the cache busy");
+    env.sb.expected.put(lines[1], memory_line);
+    directed(2, lines[1], META_OP_READ, 2'd2, '0);
+    wait_for_clients("flush");
+    wait_for_idle("flush");
+    if (env.memory.mem.get(lines[1]) != memory_line) env.sb.fail("flush wrote a line back");
+    report("flush");
+
+    // The stimulus must have reached the cases it is built for
+    if (seen_miss == 0 || seen_merge == 0 || seen_dirty_victim == 0 || seen_take_back == 0 ||
+        seen_writeback_wait == 0 || seen_resource_wait == 0 || seen_replay == 0) begin
+      env.sb.fail("a stimulus case was never reached");
+    end
+    report("stimulus coverage");
+
+    $display("cache %0d KiB: %0d checks, %0d fills, %0d write-backs", CACHE_KB, env.sb.checks,
+             env.memory.fills_done, env.memory.writebacks_done);
+    $display("misses %0d, merges %0d, dirty victims %0d, take-backs %0d, write-back waits %0d,",
+             seen_miss, seen_merge, seen_dirty_victim, seen_take_back, seen_writeback_wait);
+    $display("resource waits %0d, replays %0d", seen_resource_wait, seen_replay);
+    $display("fastest read, request offered to response: %0d cycles", env.clients[0].fastest_read);
+    if (failed_groups == 0) begin
+      $display("PASS tb_meta_cache");
+    end else begin
+      $display("FAIL tb_meta_cache: %0d groups failed", failed_groups);
+    end
+    $finish;
+  end
+
+endmodule

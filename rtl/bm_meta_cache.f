@@ -1,0 +1,10 @@
+rtl/bm_pkg.sv
+rtl/bm_ram_1rw.sv
+rtl/bm_ram_1r1w.sv
+rtl/bm_fifo.sv
+rtl/bm_rr_arb.sv
+rtl/bm_meta_lookup.sv
+rtl/bm_meta_mshr.sv
+rtl/bm_meta_evict.sv
+rtl/bm_meta_replay.sv
+rtl/bm_meta_cache.sv

@@ -1,0 +1,682 @@
+// Metadata cache: 4-way, 64-byte lines, write-back, with 8 miss registers and an 8-line eviction
+// buffer. Requests from the four clients, replays of merged requests and line installs enter one
+// decision stage, which looks up the tags, the miss registers and the eviction buffer and updates
+// all of them in the same cycle, so later requests always see the tables as they are. Hits go on
+// to the data RAMs in bm_meta_lookup. A request that must wait for a resource goes back to its
+// client queue and sleeps there until a miss register, buffer entry or replay slot frees.
+module bm_meta_cache
+  import bm_pkg::*;
+#(
+    parameter int unsigned CACHE_KB = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic      [NUM_META_CLIENTS-1:0] cli_cache_req_valid_i,
+    input  meta_req_t                        cli_cache_req_i      [NUM_META_CLIENTS],
+    output logic      [NUM_META_CLIENTS-1:0] cache_cli_req_ready_o,
+    output logic      [NUM_META_CLIENTS-1:0] cache_cli_rsp_valid_o,
+    output meta_rsp_t                        cache_cli_rsp_o      [NUM_META_CLIENTS],
+
+    output logic     cache_mem_ar_valid_o,
+    output eng_cmd_t cache_mem_ar_o,
+    input  logic     mem_cache_ar_ready_i,
+    input  logic     mem_cache_r_valid_i,
+    input  eng_r_t   mem_cache_r_i,
+    output logic     cache_mem_aw_valid_o,
+    output eng_cmd_t cache_mem_aw_o,
+    input  logic     mem_cache_aw_ready_i,
+    output logic     cache_mem_w_valid_o,
+    output eng_w_t   cache_mem_w_o,
+    input  logic     mem_cache_w_ready_i,
+    input  logic     mem_cache_b_valid_i,
+    input  eng_b_t   mem_cache_b_i,
+
+    input  logic   ctrl_flush_i,
+    output logic   cache_ctrl_idle_o,
+    output logic   cache_ctrl_fault_valid_o,
+    output fault_t cache_ctrl_fault_o
+);
+
+  localparam int unsigned SETS = CACHE_KB * 1024 / (LINE_BYTES * META_WAYS);
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned LINE_TAG_W = LINE_ADDR_W - SET_W;
+  localparam int unsigned ROW_W = SET_W + BEAT_W;
+  localparam int unsigned WAY_W = $clog2(META_WAYS);
+  localparam int unsigned MSHR_W = $clog2(NUM_MSHRS);
+  localparam int unsigned ENTRY_W = $clog2(NUM_EVICT_ENTRIES);
+  localparam int unsigned CLIENT_W = $clog2(NUM_META_CLIENTS);
+  localparam int unsigned POOL_DEPTH = 16;
+  localparam int unsigned POOL_W = $clog2(POOL_DEPTH);
+  localparam int unsigned REQ_W = $bits(meta_req_t);
+
+  typedef enum logic [1:0] {
+    KIND_REQUEST = 2'd0,
+    KIND_REPLAY  = 2'd1,
+    KIND_INSTALL = 2'd2
+  } kind_e;
+
+  typedef enum logic [3:0] {
+    ACT_STALL   = 4'd0,
+    ACT_BOUNCE  = 4'd1,
+    ACT_DROP    = 4'd2,
+    ACT_HIT     = 4'd3,
+    ACT_MERGE   = 4'd4,
+    ACT_MISS    = 4'd5,
+    ACT_TAKE    = 4'd6,
+    ACT_REPLAY  = 4'd7,
+    ACT_INSTALL = 4'd8
+  } action_e;
+
+  // Client queues
+
+  logic [NUM_META_CLIENTS-1:0] head_valid;
+  meta_req_t head_req[NUM_META_CLIENTS];
+  logic [NUM_META_CLIENTS-1:0] head_pop;
+
+  for (genvar c = 0; c < NUM_META_CLIENTS; c++) begin : g_client
+    logic [REQ_W-1:0] head_bits;
+    logic [1:0] count;
+
+    bm_fifo #(
+        .WIDTH(REQ_W),
+        .DEPTH(2)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(cli_cache_req_valid_i[c]),
+        .push_data_i (cli_cache_req_i[c]),
+        .push_ready_o(cache_cli_req_ready_o[c]),
+        .pop_valid_o (head_valid[c]),
+        .pop_data_o  (head_bits),
+        .pop_ready_i (head_pop[c]),
+        .count_o     (count)
+    );
+
+    assign head_req[c] = meta_req_t'(head_bits);
+
+    logic unused_count;
+    assign unused_count = ^count;
+  end
+
+  // Decision stage register
+
+  logic s1_valid_q;
+  kind_e s1_kind_q;
+  logic [CLIENT_W-1:0] s1_client_q;
+  logic [POOL_W-1:0] s1_pool_q;
+  logic [MSHR_W-1:0] s1_mshr_q;
+  meta_req_t s1_req_q;
+  action_e s1_action;
+  logic s1_leave;
+  logic s1_open;
+
+  // Replay pool
+  logic pool_free_found;
+  logic pool_busy;
+  logic has_waiters;
+  logic last_waiter;
+  logic replay_found;
+  logic [POOL_W-1:0] replay_index;
+  logic [CLIENT_W-1:0] replay_client;
+  logic [MSHR_W-1:0] replay_mshr;
+  meta_req_t replay_req;
+
+  // Lookup, miss registers and eviction buffer
+
+  line_addr_t query_line;
+  logic [SET_W-1:0] query_set;
+  logic [META_WAYS-1:0] way_valid;
+  logic [META_WAYS-1:0] way_dirty;
+  logic [META_WAYS-1:0][LINE_TAG_W-1:0] way_tag;
+  meta_class_e way_cls[META_WAYS];
+  logic hit;
+  logic [WAY_W-1:0] hit_way;
+  logic victim_found;
+  logic [WAY_W-1:0] victim_way;
+  logic victim_dirty;
+
+  logic mshr_match;
+  logic [MSHR_W-1:0] mshr_match_index;
+  logic [NUM_MSHRS-1:0] mshr_replay;
+  logic [NUM_MSHRS-1:0] mshr_err;
+  logic [NUM_MSHRS-1:0] mshr_take;
+  logic [NUM_MSHRS-1:0][WAY_W-1:0] mshr_way;
+  line_addr_t [NUM_MSHRS-1:0] mshr_line;
+  logic [NUM_MSHRS-1:0] mshr_done;
+  logic mshr_free_found;
+  logic [MSHR_W-1:0] mshr_free_index;
+  logic mshr_freed;
+
+  logic evict_match;
+  logic [ENTRY_W-1:0] evict_match_index;
+  logic evict_match_queued;
+  logic evict_free_found;
+  logic [ENTRY_W-1:0] evict_free_index;
+  logic evict_freed;
+  logic evict_fault_valid;
+  line_addr_t evict_fault_line;
+
+  assign query_line = s1_req_q.line_addr;
+  assign query_set = query_line[SET_W-1:0];
+  assign victim_dirty = way_valid[victim_way] && way_dirty[victim_way];
+
+  // Decision
+
+  logic op_write;
+  logic op_prefetch;
+  logic s2_ready;
+  logic alloc_ok;
+  logic merge_ok;
+  logic [WAY_W-1:0] s1_mshr_way;
+  logic s1_mshr_err;
+
+  assign op_write = (s1_req_q.op == META_OP_WRITE);
+  assign op_prefetch = (s1_req_q.op == META_OP_PREFETCH);
+  assign s1_mshr_way = mshr_way[s1_mshr_q];
+  assign s1_mshr_err = mshr_err[s1_mshr_q];
+
+  assign alloc_ok = victim_found && mshr_free_found && (!victim_dirty || evict_free_found)
+      && (op_prefetch || pool_free_found);
+
+  // A failed fill keeps its register only to answer its waiters, so later requests wait it out
+  assign merge_ok = !op_prefetch && pool_free_found
+      && !(mshr_replay[mshr_match_index] && mshr_err[mshr_match_index]);
+
+
+  always_comb begin
+    s1_action = ACT_STALL;
+    unique case (s1_kind_q)
+      KIND_INSTALL: s1_action = ACT_INSTALL;
+      KIND_REPLAY:  s1_action = s2_ready ? ACT_REPLAY : ACT_STALL;
+      default: begin
+        if (mshr_match) begin
+          s1_action = merge_ok ? ACT_MERGE : op_prefetch ? ACT_DROP : ACT_BOUNCE;
+        end else if (hit) begin
+          s1_action = op_prefetch ? ACT_DROP : s2_ready ? ACT_HIT : ACT_STALL;
+        end else if (alloc_ok && (!evict_match || evict_match_queued)) begin
+          s1_action = evict_match ? ACT_TAKE : ACT_MISS;
+        end else begin
+          s1_action = op_prefetch ? ACT_DROP : ACT_BOUNCE;
+        end
+      end
+    endcase
+  end
+
+  logic commit;
+  logic commit_hit;
+  logic commit_replay;
+  logic commit_install;
+  logic commit_alloc;
+  logic commit_take;
+  logic commit_merge;
+  logic commit_bounce;
+
+  assign s1_leave = s1_valid_q && (s1_action != ACT_STALL);
+  assign commit = s1_leave;
+  assign commit_hit = commit && (s1_action == ACT_HIT);
+  assign commit_replay = commit && (s1_action == ACT_REPLAY);
+  assign commit_install = commit && (s1_action == ACT_INSTALL);
+  assign commit_take = commit && (s1_action == ACT_TAKE);
+  assign commit_alloc = commit && (s1_action == ACT_MISS || s1_action == ACT_TAKE);
+  assign commit_merge = commit && (s1_action == ACT_MERGE);
+  assign commit_bounce = commit && (s1_action == ACT_BOUNCE);
+
+  for (genvar c = 0; c < NUM_META_CLIENTS; c++) begin : g_pop
+    assign head_pop[c] = commit && (s1_kind_q == KIND_REQUEST) && !commit_bounce
+        && (s1_client_q == CLIENT_W'(c));
+  end
+
+  // Table update at the decision set
+  logic update_valid;
+  logic [WAY_W-1:0] update_way;
+  logic update_line_valid;
+  logic update_dirty;
+  logic update_owned;
+  logic update_touch;
+
+  always_comb begin
+    update_valid = commit_hit || commit_replay || commit_install || commit_alloc;
+    update_way = victim_way;
+    update_line_valid = 1'b1;
+    update_dirty = 1'b0;
+    update_owned = 1'b1;
+    update_touch = 1'b1;
+    if (commit_hit) begin
+      update_way   = hit_way;
+      update_dirty = way_dirty[hit_way] || op_write;
+      update_owned = 1'b0;
+    end else if (commit_replay) begin
+      update_way = s1_mshr_way;
+      update_line_valid = way_valid[s1_mshr_way];
+      update_dirty = way_dirty[s1_mshr_way] || (op_write && !s1_mshr_err);
+      update_owned = !last_waiter;
+      update_touch = !s1_mshr_err;
+    end else if (commit_install) begin
+      update_way = s1_mshr_way;
+      update_line_valid = !s1_mshr_err;
+      update_dirty = mshr_take[s1_mshr_q] && !s1_mshr_err;
+      update_owned = has_waiters;
+      update_touch = 1'b0;
+    end
+  end
+
+  // Hooks into the pipeline
+
+  logic s2_load;
+  logic [WAY_W-1:0] s2_way;
+
+  assign s2_load = commit_hit || commit_replay;
+  assign s2_way  = commit_hit ? hit_way : s1_mshr_way;
+
+  // Lookup and data path
+
+  logic s2_valid;
+  logic [WAY_W-1:0] s2_way_busy;
+  logic [SET_W-1:0] s2_set_busy;
+  logic s3_valid;
+  logic [WAY_W-1:0] s3_way_busy;
+  logic [SET_W-1:0] s3_set_busy;
+  logic fill_valid;
+  logic [WAY_W-1:0] fill_way;
+  logic [ROW_W-1:0] fill_row;
+  logic [AXI_DATA_W-1:0] fill_data;
+  logic move_valid;
+  logic [WAY_W-1:0] move_way;
+  logic [ROW_W-1:0] move_row;
+  logic [AXI_DATA_W-1:0] move_data;
+  logic move_grant;
+  logic copy_valid;
+  logic [WAY_W-1:0] copy_way;
+  logic [ROW_W-1:0] copy_row;
+  logic copy_grant;
+  logic [META_WAYS-1:0][AXI_DATA_W-1:0] ram_rdata;
+  logic lookup_busy;
+
+  bm_meta_lookup #(
+      .CACHE_KB(CACHE_KB)
+  ) u_lookup (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .flush_i              (ctrl_flush_i),
+      .query_line_i         (query_line),
+      .query_valid_o        (way_valid),
+      .query_dirty_o        (way_dirty),
+      .query_tag_o          (way_tag),
+      .query_cls_o          (way_cls),
+      .query_hit_o          (hit),
+      .query_hit_way_o      (hit_way),
+      .victim_found_o       (victim_found),
+      .victim_way_o         (victim_way),
+      .update_valid_i       (update_valid),
+      .update_way_i         (update_way),
+      .update_line_valid_i  (update_line_valid),
+      .update_dirty_i       (update_dirty),
+      .update_owned_i       (update_owned),
+      .update_tag_i         (commit_alloc),
+      .update_cls_i         (s1_req_q.cls),
+      .update_touch_i       (update_touch),
+      .s2_load_i            (s2_load),
+      .s2_client_i          (s1_client_q),
+      .s2_tag_i             (s1_req_q.tag),
+      .s2_write_i           (op_write),
+      .s2_word_i            (s1_req_q.word),
+      .s2_wmask_i           (s1_req_q.wmask),
+      .s2_wdata_i           (s1_req_q.wdata),
+      .s2_way_i             (s2_way),
+      .s2_err_i             (commit_replay && s1_mshr_err),
+      .s2_ready_o           (s2_ready),
+      .s2_valid_o           (s2_valid),
+      .s2_way_o             (s2_way_busy),
+      .s2_set_o             (s2_set_busy),
+      .s3_valid_o           (s3_valid),
+      .s3_way_o             (s3_way_busy),
+      .s3_set_o             (s3_set_busy),
+      .fill_valid_i         (fill_valid),
+      .fill_way_i           (fill_way),
+      .fill_row_i           (fill_row),
+      .fill_data_i          (fill_data),
+      .move_valid_i         (move_valid),
+      .move_way_i           (move_way),
+      .move_row_i           (move_row),
+      .move_data_i          (move_data),
+      .move_grant_o         (move_grant),
+      .copy_valid_i         (copy_valid),
+      .copy_way_i           (copy_way),
+      .copy_row_i           (copy_row),
+      .copy_grant_o         (copy_grant),
+      .ram_rdata_o          (ram_rdata),
+      .cache_cli_rsp_valid_o(cache_cli_rsp_valid_o),
+      .cache_cli_rsp_o      (cache_cli_rsp_o),
+      .busy_o               (lookup_busy)
+  );
+
+  // Miss registers
+
+  logic copy_done_valid;
+  logic [ENTRY_W-1:0] copy_done_entry;
+  logic move_busy;
+  logic move_start;
+  logic [ENTRY_W-1:0] move_entry;
+  logic [WAY_W-1:0] move_start_way;
+  logic [SET_W-1:0] move_start_set;
+  logic [MSHR_W-1:0] move_mshr;
+  logic move_done_valid;
+  logic [MSHR_W-1:0] move_done_mshr;
+  logic mshr_busy;
+
+  bm_meta_mshr #(
+      .SET_W(SET_W)
+  ) u_mshr (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .flush_i             (ctrl_flush_i),
+      .query_line_i        (query_line),
+      .match_o             (mshr_match),
+      .match_index_o       (mshr_match_index),
+      .replay_o            (mshr_replay),
+      .err_o               (mshr_err),
+      .take_o              (mshr_take),
+      .way_o               (mshr_way),
+      .line_o              (mshr_line),
+      .done_o              (mshr_done),
+      .free_found_o        (mshr_free_found),
+      .free_index_o        (mshr_free_index),
+      .alloc_valid_i       (commit_alloc),
+      .alloc_line_i        (query_line),
+      .alloc_way_i         (victim_way),
+      .alloc_take_i        (commit_take),
+      .alloc_entry_i       (evict_match_index),
+      .alloc_copy_i        (victim_dirty),
+      .alloc_copy_entry_i  (evict_free_index),
+      .install_valid_i     (commit_install),
+      .install_index_i     (s1_mshr_q),
+      .install_free_i      (!has_waiters),
+      .release_valid_i     (commit_replay && last_waiter),
+      .release_index_i     (s1_mshr_q),
+      .freed_o             (mshr_freed),
+      .copy_done_valid_i   (copy_done_valid),
+      .copy_done_entry_i   (copy_done_entry),
+      .move_busy_i         (move_busy),
+      .move_start_o        (move_start),
+      .move_entry_o        (move_entry),
+      .move_way_o          (move_start_way),
+      .move_set_o          (move_start_set),
+      .move_mshr_o         (move_mshr),
+      .move_done_valid_i   (move_done_valid),
+      .move_done_mshr_i    (move_done_mshr),
+      .s2_valid_i          (s2_valid),
+      .s2_way_i            (s2_way_busy),
+      .s2_set_i            (s2_set_busy),
+      .s3_valid_i          (s3_valid),
+      .s3_way_i            (s3_way_busy),
+      .s3_set_i            (s3_set_busy),
+      .cache_mem_ar_valid_o(cache_mem_ar_valid_o),
+      .cache_mem_ar_o      (cache_mem_ar_o),
+      .mem_cache_ar_ready_i(mem_cache_ar_ready_i),
+      .mem_cache_r_valid_i (mem_cache_r_valid_i),
+      .mem_cache_r_i       (mem_cache_r_i),
+      .fill_valid_o        (fill_valid),
+      .fill_way_o          (fill_way),
+      .fill_row_o          (fill_row),
+      .fill_data_o         (fill_data),
+      .busy_o              (mshr_busy)
+  );
+
+  // Eviction buffer
+
+  logic evict_busy;
+
+  bm_meta_evict #(
+      .SET_W(SET_W)
+  ) u_evict (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .flush_i             (ctrl_flush_i),
+      .query_valid_i       (s1_valid_q),
+      .query_line_i        (query_line),
+      .match_o             (evict_match),
+      .match_index_o       (evict_match_index),
+      .match_queued_o      (evict_match_queued),
+      .free_found_o        (evict_free_found),
+      .free_index_o        (evict_free_index),
+      .alloc_valid_i       (commit_alloc && victim_dirty),
+      .alloc_line_i        ({way_tag[victim_way], query_set}),
+      .alloc_cls_i         (way_cls[victim_way]),
+      .alloc_way_i         (victim_way),
+      .take_valid_i        (commit_take),
+      .take_index_i        (evict_match_index),
+      .freed_o             (evict_freed),
+      .copy_valid_o        (copy_valid),
+      .copy_way_o          (copy_way),
+      .copy_row_o          (copy_row),
+      .copy_grant_i        (copy_grant),
+      .ram_rdata_i         (ram_rdata),
+      .copy_done_valid_o   (copy_done_valid),
+      .copy_done_entry_o   (copy_done_entry),
+      .move_start_i        (move_start),
+      .move_entry_i        (move_entry),
+      .move_way_i          (move_start_way),
+      .move_set_i          (move_start_set),
+      .move_mshr_i         (move_mshr),
+      .move_busy_o         (move_busy),
+      .move_valid_o        (move_valid),
+      .move_way_o          (move_way),
+      .move_row_o          (move_row),
+      .move_data_o         (move_data),
+      .move_grant_i        (move_grant),
+      .move_done_valid_o   (move_done_valid),
+      .move_done_mshr_o    (move_done_mshr),
+      .cache_mem_aw_valid_o(cache_mem_aw_valid_o),
+      .cache_mem_aw_o      (cache_mem_aw_o),
+      .mem_cache_aw_ready_i(mem_cache_aw_ready_i),
+      .cache_mem_w_valid_o (cache_mem_w_valid_o),
+      .cache_mem_w_o       (cache_mem_w_o),
+      .mem_cache_w_ready_i (mem_cache_w_ready_i),
+      .mem_cache_b_valid_i (mem_cache_b_valid_i),
+      .mem_cache_b_i       (mem_cache_b_i),
+      .fault_valid_o       (evict_fault_valid),
+      .fault_line_o        (evict_fault_line),
+      .busy_o              (evict_busy)
+  );
+
+  // Arbitration into the decision stage: installs, then replays, then clients
+
+  logic [NUM_MSHRS-1:0] install_candidates;
+  logic [NUM_META_CLIENTS-1:0] client_candidates;
+  logic [NUM_META_CLIENTS-1:0] sleep_q;
+  logic install_found;
+  logic [MSHR_W-1:0] install_index;
+  logic [NUM_META_CLIENTS-1:0] client_grant;
+  logic [CLIENT_W-1:0] client_index;
+  logic client_found;
+  logic take_install;
+  logic take_replay;
+  logic take_client;
+  logic s1_load;
+
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_install_candidate
+    assign install_candidates[m] = mshr_done[m]
+        && !(s1_valid_q && s1_kind_q == KIND_INSTALL && s1_mshr_q == MSHR_W'(m));
+  end
+
+  for (genvar c = 0; c < NUM_META_CLIENTS; c++) begin : g_client_candidate
+    assign client_candidates[c] = head_valid[c] && !sleep_q[c]
+        && !(s1_valid_q && s1_kind_q == KIND_REQUEST && s1_client_q == CLIENT_W'(c));
+  end
+
+  always_comb begin
+    install_found = 1'b0;
+    install_index = '0;
+    for (int m = NUM_MSHRS - 1; m >= 0; m--) begin
+      if (install_candidates[m]) begin
+        install_found = 1'b1;
+        install_index = MSHR_W'(m);
+      end
+    end
+  end
+
+  assign s1_open = !s1_valid_q || s1_leave;
+  assign take_install = s1_open && install_found;
+  assign take_replay = s1_open && !install_found && replay_found;
+  assign take_client = s1_open && !install_found && !replay_found && client_found;
+  assign s1_load = take_install || take_replay || take_client;
+
+  bm_rr_arb #(
+      .NUM_REQS(NUM_META_CLIENTS)
+  ) u_client_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (client_candidates),
+      .advance_i    (take_client),
+      .grant_o      (client_grant),
+      .grant_index_o(client_index),
+      .grant_valid_o(client_found)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (ctrl_flush_i) begin
+      s1_valid_q <= 1'b0;
+    end else if (s1_open) begin
+      s1_valid_q <= s1_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_load) begin
+      if (take_install) begin
+        s1_kind_q <= KIND_INSTALL;
+        s1_mshr_q <= install_index;
+        s1_req_q <= '{
+            op: META_OP_READ,
+            cls: META_CLASS_MAC,
+            line_addr: mshr_line[install_index],
+            word: '0,
+            wmask: '0,
+            wdata: '0,
+            tag: '0
+        };
+      end else if (take_replay) begin
+        s1_kind_q <= KIND_REPLAY;
+        s1_pool_q <= replay_index;
+        s1_client_q <= replay_client;
+        s1_mshr_q <= replay_mshr;
+        s1_req_q <= replay_req;
+      end else begin
+        s1_kind_q <= KIND_REQUEST;
+        s1_client_q <= client_index;
+        s1_req_q <= head_req[client_index];
+      end
+    end
+  end
+
+  // Sleeping queue heads wake on any event that frees what they wait for
+
+  logic wake;
+
+  assign wake = mshr_freed || evict_freed || copy_done_valid || commit_replay;
+
+  for (genvar c = 0; c < NUM_META_CLIENTS; c++) begin : g_sleep
+    logic bounce_here;
+    assign bounce_here = commit_bounce && (s1_client_q == CLIENT_W'(c));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sleep_q[c] <= 1'b0;
+      end else if (ctrl_flush_i || wake) begin
+        sleep_q[c] <= 1'b0;
+      end else if (bounce_here) begin
+        sleep_q[c] <= 1'b1;
+      end
+    end
+  end
+
+  // Requests waiting on a miss register
+  bm_meta_replay #(
+      .DEPTH(POOL_DEPTH)
+  ) u_replay (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (ctrl_flush_i),
+      .mshr_i         (s1_mshr_q),
+      .current_i      (s1_pool_q),
+      .has_waiters_o  (has_waiters),
+      .last_waiter_o  (last_waiter),
+      .free_found_o   (pool_free_found),
+      .alloc_valid_i  (commit_merge || (commit_alloc && !op_prefetch)),
+      .alloc_client_i (s1_client_q),
+      .alloc_mshr_i   (commit_merge ? mshr_match_index : mshr_free_index),
+      .alloc_ready_i  (commit_merge && mshr_replay[mshr_match_index]),
+      .alloc_req_i    (s1_req_q),
+      .free_valid_i   (commit_replay),
+      .wake_valid_i   (commit_install),
+      .exclude_valid_i(s1_valid_q && s1_kind_q == KIND_REPLAY),
+      .replay_found_o (replay_found),
+      .replay_index_o (replay_index),
+      .replay_client_o(replay_client),
+      .replay_mshr_o  (replay_mshr),
+      .replay_req_o   (replay_req),
+      .busy_o         (pool_busy)
+  );
+
+  // Faults: a failed fill when it is installed, a failed write-back at its B
+
+  logic fault_valid_q;
+  fault_t fault_q;
+  logic read_fault;
+  logic read_fault_pending_q;
+  line_addr_t read_fault_line_q;
+  logic fault_load;
+
+  assign read_fault = commit_install && s1_mshr_err;
+  assign fault_load = evict_fault_valid || read_fault || read_fault_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_valid_q <= 1'b0;
+    end else if (fault_load || fault_valid_q) begin
+      fault_valid_q <= fault_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fault_load) begin
+      fault_q.addr <= {
+        evict_fault_valid ? evict_fault_line : read_fault_pending_q ? read_fault_line_q : query_line,
+        LINE_OFFSET_W'(0)
+      };
+      fault_q.fault_type <= evict_fault_valid ? FAULT_META_WRITE : FAULT_META_READ;
+      fault_q.fatal <= evict_fault_valid;
+      fault_q.write <= 1'b0;
+      fault_q.id <= '0;
+      fault_q.level <= '0;
+    end
+  end
+
+  // A read fault that meets a write fault waits one turn
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_fault_pending_q <= 1'b0;
+    end else if (read_fault || read_fault_pending_q) begin
+      read_fault_pending_q <= evict_fault_valid ? 1'b1 : (read_fault_pending_q && read_fault);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_fault && (evict_fault_valid ^ read_fault_pending_q)) begin
+      read_fault_line_q <= query_line;
+    end
+  end
+
+  assign cache_ctrl_fault_valid_o = fault_valid_q;
+  assign cache_ctrl_fault_o = fault_q;
+
+  assign cache_ctrl_idle_o = !(|head_valid) && !pool_busy && !s1_valid_q && !lookup_busy
+      && !mshr_busy && !evict_busy && !read_fault_pending_q;
+
+  logic unused_client_grant;
+  assign unused_client_grant = ^client_grant;
+
+endmodule

@@ -1,0 +1,445 @@
+// Eviction buffer of the metadata cache. A dirty victim is copied row by row out of its way into
+// the buffer, then written back with one AW and four W beats, and its entry is freed at the B,
+// so a later fill of the line always finds memory up to date. A miss that finds its line here
+// before the write-back is chosen takes it back instead, and the rows are moved into the new way.
+module bm_meta_evict
+  import bm_pkg::*;
+#(
+    parameter  int unsigned SET_W   = 6,
+    localparam int unsigned WAY_W   = $clog2(META_WAYS),
+    localparam int unsigned ROW_W   = SET_W + BEAT_W,
+    localparam int unsigned MSHR_W  = $clog2(NUM_MSHRS),
+    localparam int unsigned ENTRY_W = $clog2(NUM_EVICT_ENTRIES)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+
+    // Decision stage lookup
+    input  logic                     query_valid_i,
+    input  line_addr_t               query_line_i,
+    output logic                     match_o,
+    output logic       [ENTRY_W-1:0] match_index_o,
+    output logic                     match_queued_o,
+    output logic                     free_found_o,
+    output logic       [ENTRY_W-1:0] free_index_o,
+
+    // Decision stage commits
+    input  logic                      alloc_valid_i,
+    input  line_addr_t                alloc_line_i,
+    input  meta_class_e               alloc_cls_i,
+    input  logic        [  WAY_W-1:0] alloc_way_i,
+    input  logic                      take_valid_i,
+    input  logic        [ENTRY_W-1:0] take_index_i,
+    output logic                      freed_o,
+
+    // Victim copies out of the data RAMs
+    output logic                                 copy_valid_o,
+    output logic [    WAY_W-1:0]                 copy_way_o,
+    output logic [    ROW_W-1:0]                 copy_row_o,
+    input  logic                                 copy_grant_i,
+    input  logic [META_WAYS-1:0][AXI_DATA_W-1:0] ram_rdata_i,
+    output logic                                 copy_done_valid_o,
+    output logic [  ENTRY_W-1:0]                 copy_done_entry_o,
+
+    // Take-back moves into the data RAMs
+    input  logic                  move_start_i,
+    input  logic [   ENTRY_W-1:0] move_entry_i,
+    input  logic [     WAY_W-1:0] move_way_i,
+    input  logic [     SET_W-1:0] move_set_i,
+    input  logic [    MSHR_W-1:0] move_mshr_i,
+    output logic                  move_busy_o,
+    output logic                  move_valid_o,
+    output logic [     WAY_W-1:0] move_way_o,
+    output logic [     ROW_W-1:0] move_row_o,
+    output logic [AXI_DATA_W-1:0] move_data_o,
+    input  logic                  move_grant_i,
+    output logic                  move_done_valid_o,
+    output logic [    MSHR_W-1:0] move_done_mshr_o,
+
+    // Memory
+    output logic     cache_mem_aw_valid_o,
+    output eng_cmd_t cache_mem_aw_o,
+    input  logic     mem_cache_aw_ready_i,
+    output logic     cache_mem_w_valid_o,
+    output eng_w_t   cache_mem_w_o,
+    input  logic     mem_cache_w_ready_i,
+    input  logic     mem_cache_b_valid_i,
+    input  eng_b_t   mem_cache_b_i,
+
+    output logic       fault_valid_o,
+    output line_addr_t fault_line_o,
+    output logic       busy_o
+);
+
+  localparam int unsigned STORE_W = ENTRY_W + BEAT_W;
+  localparam logic [BEAT_W-1:0] LAST_ROW = BEAT_W'(BEATS_PER_LINE - 1);
+
+  typedef enum logic [2:0] {
+    ENTRY_FREE   = 3'd0,
+    ENTRY_COPY   = 3'd1,
+    ENTRY_QUEUED = 3'd2,
+    ENTRY_WRITE  = 3'd3,
+    ENTRY_TAKE   = 3'd4
+  } entry_state_e;
+
+  entry_state_e [NUM_EVICT_ENTRIES-1:0] state_q;
+  line_addr_t [NUM_EVICT_ENTRIES-1:0] line_q;
+  meta_class_e [NUM_EVICT_ENTRIES-1:0] cls_q;
+  logic [NUM_EVICT_ENTRIES-1:0][WAY_W-1:0] way_q;
+
+  logic [NUM_EVICT_ENTRIES-1:0] busy;
+  logic [NUM_EVICT_ENTRIES-1:0] line_match;
+  logic [NUM_EVICT_ENTRIES-1:0] writable;
+
+  for (genvar e = 0; e < NUM_EVICT_ENTRIES; e++) begin : g_status
+    assign busy[e] = (state_q[e] != ENTRY_FREE);
+    assign line_match[e] = busy[e] && (line_q[e] == query_line_i);
+    // An entry that the decision stage is looking at may be taken back this cycle
+    assign writable[e] = (state_q[e] == ENTRY_QUEUED) && !(query_valid_i && line_match[e]);
+  end
+
+  always_comb begin
+    match_o = 1'b0;
+    match_index_o = '0;
+    free_found_o = 1'b0;
+    free_index_o = '0;
+    for (int e = NUM_EVICT_ENTRIES - 1; e >= 0; e--) begin
+      if (line_match[e]) begin
+        match_o = 1'b1;
+        match_index_o = ENTRY_W'(e);
+      end
+      if (!busy[e]) begin
+        free_found_o = 1'b1;
+        free_index_o = ENTRY_W'(e);
+      end
+    end
+  end
+
+  assign match_queued_o = (state_q[match_index_o] == ENTRY_QUEUED);
+
+  // Line store
+
+  logic store_read;
+  logic [STORE_W-1:0] store_read_addr;
+  logic [AXI_DATA_W-1:0] store_rdata;
+  logic store_write;
+  logic [STORE_W-1:0] store_write_addr;
+  logic [AXI_DATA_W-1:0] store_wdata;
+
+  bm_ram_1r1w #(
+      .DEPTH(NUM_EVICT_ENTRIES * BEATS_PER_LINE),
+      .WIDTH(AXI_DATA_W)
+  ) u_store (
+      .clk_i         (clk_i),
+      .read_enable_i (store_read),
+      .read_addr_i   (store_read_addr),
+      .rdata_o       (store_rdata),
+      .write_enable_i(store_write),
+      .write_addr_i  (store_write_addr),
+      .wdata_i       (store_wdata)
+  );
+
+  // Victim copy
+
+  logic copy_active_q;
+  logic [ENTRY_W-1:0] copy_entry_q;
+  logic [WAY_W-1:0] copy_way_q;
+  logic [SET_W-1:0] copy_set_q;
+  logic [BEAT_W-1:0] copy_row_q;
+  logic copy_reads_done_q;
+  logic copy_data_valid_q;
+  logic [BEAT_W-1:0] copy_data_row_q;
+  logic copy_found;
+  logic [ENTRY_W-1:0] copy_next;
+  logic copy_start;
+  logic copy_finish;
+
+  always_comb begin
+    copy_found = 1'b0;
+    copy_next  = '0;
+    for (int e = NUM_EVICT_ENTRIES - 1; e >= 0; e--) begin
+      if (state_q[e] == ENTRY_COPY) begin
+        copy_found = 1'b1;
+        copy_next  = ENTRY_W'(e);
+      end
+    end
+  end
+
+  assign copy_start  = !copy_active_q && copy_found;
+  assign copy_finish = copy_data_valid_q && (copy_data_row_q == LAST_ROW);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_active_q <= 1'b0;
+      copy_reads_done_q <= 1'b0;
+      copy_data_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      copy_active_q <= 1'b0;
+      copy_reads_done_q <= 1'b0;
+      copy_data_valid_q <= 1'b0;
+    end else begin
+      if (copy_start || copy_finish) begin
+        copy_active_q <= copy_start;
+      end
+      if (copy_start || (copy_grant_i && copy_row_q == LAST_ROW)) begin
+        copy_reads_done_q <= !copy_start;
+      end
+      if (copy_grant_i || copy_data_valid_q) begin
+        copy_data_valid_q <= copy_grant_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_row_q <= '0;
+    end else if (copy_start || copy_grant_i) begin
+      copy_row_q <= copy_start ? '0 : copy_row_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (copy_start) begin
+      copy_entry_q <= copy_next;
+      copy_way_q   <= way_q[copy_next];
+      copy_set_q   <= line_q[copy_next][SET_W-1:0];
+    end
+    if (copy_grant_i) begin
+      copy_data_row_q <= copy_row_q;
+    end
+  end
+
+  assign copy_valid_o = copy_active_q && !copy_reads_done_q;
+  assign copy_way_o = copy_way_q;
+  assign copy_row_o = {copy_set_q, copy_row_q};
+  assign copy_done_valid_o = copy_finish;
+  assign copy_done_entry_o = copy_entry_q;
+
+  assign store_write = copy_data_valid_q;
+  assign store_write_addr = {copy_entry_q, copy_data_row_q};
+  assign store_wdata = ram_rdata_i[copy_way_q];
+
+  // Write-back: one line at a time from AW to its last W beat, any number waiting for B
+
+  logic aw_valid_q;
+  eng_cmd_t aw_q;
+  logic aw_fire;
+  logic wb_active_q;
+  logic [ENTRY_W-1:0] wb_entry_q;
+  logic [BEAT_W-1:0] w_row_q;
+  logic w_reads_done_q;
+  logic w_valid_q;
+  logic w_last_q;
+  logic w_fire;
+  logic w_read;
+  logic wb_found;
+  logic [ENTRY_W-1:0] wb_next;
+  logic wb_start;
+  logic b_here;
+  logic [ENTRY_W-1:0] b_entry;
+
+  always_comb begin
+    wb_found = 1'b0;
+    wb_next  = '0;
+    for (int e = NUM_EVICT_ENTRIES - 1; e >= 0; e--) begin
+      if (writable[e]) begin
+        wb_found = 1'b1;
+        wb_next  = ENTRY_W'(e);
+      end
+    end
+  end
+
+  assign wb_start = !aw_valid_q && !wb_active_q && wb_found;
+  assign aw_fire  = aw_valid_q && mem_cache_aw_ready_i;
+  assign w_fire   = w_valid_q && mem_cache_w_ready_i;
+  assign w_read   = wb_active_q && !w_reads_done_q && (!w_valid_q || w_fire);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      wb_active_q <= 1'b0;
+      w_reads_done_q <= 1'b0;
+      w_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      aw_valid_q <= 1'b0;
+      wb_active_q <= 1'b0;
+      w_reads_done_q <= 1'b0;
+      w_valid_q <= 1'b0;
+    end else begin
+      if (wb_start || aw_fire) begin
+        aw_valid_q <= wb_start;
+      end
+      if (wb_start || (w_fire && w_last_q)) begin
+        wb_active_q <= wb_start;
+      end
+      if (wb_start || (w_read && w_row_q == LAST_ROW)) begin
+        w_reads_done_q <= !wb_start;
+      end
+      if (w_read || w_fire) begin
+        w_valid_q <= w_read;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_row_q <= '0;
+    end else if (wb_start || w_read) begin
+      w_row_q <= wb_start ? '0 : w_row_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wb_start) begin
+      wb_entry_q <= wb_next;
+      aw_q.index <= {1'b1, (ENG_INDEX_W - 1)'(wb_next)};
+      aw_q.line_addr <= line_q[wb_next];
+    end
+    if (w_read) begin
+      w_last_q <= (w_row_q == LAST_ROW);
+    end
+  end
+
+  assign cache_mem_aw_valid_o = aw_valid_q;
+  assign cache_mem_aw_o = aw_q;
+  assign cache_mem_w_valid_o = w_valid_q;
+  assign cache_mem_w_o.data = store_rdata;
+  assign cache_mem_w_o.last = w_last_q;
+
+  assign b_here = mem_cache_b_valid_i && mem_cache_b_i.index[ENG_INDEX_W-1];
+  assign b_entry = mem_cache_b_i.index[ENTRY_W-1:0];
+
+  assign fault_valid_o = b_here && (mem_cache_b_i.resp != AXI_RESP_OKAY);
+  assign fault_line_o = line_q[b_entry];
+
+  // Take-back move
+
+  logic move_active_q;
+  logic move_loading_q;
+  logic move_loaded_q;
+  logic [ENTRY_W-1:0] move_entry_q;
+  logic [WAY_W-1:0] move_way_q;
+  logic [SET_W-1:0] move_set_q;
+  logic [MSHR_W-1:0] move_mshr_q;
+  logic [BEAT_W-1:0] move_row_q;
+  logic [AXI_DATA_W-1:0] move_data_q;
+  logic move_read;
+  logic move_finish;
+
+  // The write-back owns the read data while its beat waits, so a move reads only around it
+  assign move_read = move_active_q && !move_loading_q && !move_loaded_q && !w_read
+      && !(w_valid_q && !w_fire);
+  assign move_finish = move_grant_i && (move_row_q == LAST_ROW);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_active_q  <= 1'b0;
+      move_loading_q <= 1'b0;
+      move_loaded_q  <= 1'b0;
+    end else if (flush_i) begin
+      move_active_q  <= 1'b0;
+      move_loading_q <= 1'b0;
+      move_loaded_q  <= 1'b0;
+    end else begin
+      if (move_start_i || move_finish) begin
+        move_active_q <= move_start_i;
+      end
+      if (move_read || move_loading_q) begin
+        move_loading_q <= move_read;
+      end
+      if (move_loading_q || move_grant_i) begin
+        move_loaded_q <= move_loading_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_row_q <= '0;
+    end else if (move_start_i || move_grant_i) begin
+      move_row_q <= move_start_i ? '0 : move_row_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (move_start_i) begin
+      move_entry_q <= move_entry_i;
+      move_way_q   <= move_way_i;
+      move_set_q   <= move_set_i;
+      move_mshr_q  <= move_mshr_i;
+    end
+    if (move_loading_q) begin
+      move_data_q <= store_rdata;
+    end
+  end
+
+  assign move_busy_o = move_active_q;
+  assign move_valid_o = move_loaded_q;
+  assign move_way_o = move_way_q;
+  assign move_row_o = {move_set_q, move_row_q};
+  assign move_data_o = move_data_q;
+  assign move_done_valid_o = move_finish;
+  assign move_done_mshr_o = move_mshr_q;
+
+  assign store_read = w_read || move_read;
+  assign store_read_addr = w_read ? {wb_entry_q, w_row_q} : {move_entry_q, move_row_q};
+
+  // Entries
+
+  for (genvar e = 0; e < NUM_EVICT_ENTRIES; e++) begin : g_entry
+    logic alloc_here;
+    logic take_here;
+    logic copy_done_here;
+    logic wb_here;
+    logic b_done_here;
+    logic move_done_here;
+
+    assign alloc_here = alloc_valid_i && (free_index_o == ENTRY_W'(e));
+    assign take_here = take_valid_i && (take_index_i == ENTRY_W'(e));
+    assign copy_done_here = copy_finish && (copy_entry_q == ENTRY_W'(e));
+    assign wb_here = wb_start && (wb_next == ENTRY_W'(e));
+    assign b_done_here = b_here && (b_entry == ENTRY_W'(e));
+    assign move_done_here = move_finish && (move_entry_q == ENTRY_W'(e));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_q[e] <= ENTRY_FREE;
+      end else if (flush_i) begin
+        state_q[e] <= ENTRY_FREE;
+      end else begin
+        unique case (state_q[e])
+          ENTRY_FREE:  if (alloc_here) state_q[e] <= ENTRY_COPY;
+          ENTRY_COPY:  if (copy_done_here) state_q[e] <= ENTRY_QUEUED;
+          ENTRY_QUEUED: begin
+            if (take_here) begin
+              state_q[e] <= ENTRY_TAKE;
+            end else if (wb_here) begin
+              state_q[e] <= ENTRY_WRITE;
+            end
+          end
+          ENTRY_WRITE: if (b_done_here) state_q[e] <= ENTRY_FREE;
+          ENTRY_TAKE:  if (move_done_here) state_q[e] <= ENTRY_FREE;
+          default:     state_q[e] <= ENTRY_FREE;
+        endcase
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (alloc_here) begin
+        line_q[e] <= alloc_line_i;
+        cls_q[e]  <= alloc_cls_i;
+        way_q[e]  <= alloc_way_i;
+      end
+    end
+  end
+
+  assign freed_o = b_here || move_finish;
+
+  assign busy_o  = (|busy) || aw_valid_q || wb_active_q || w_valid_q;
+
+  // The class picks the plain write-back path for every line until update walks exist
+  logic unused_cls;
+  assign unused_cls = ^cls_q;
+
+endmodule

@@ -1,0 +1,423 @@
+// Metadata cache tag table and data path. Tags, valid, dirty, owner and class bits sit in flops
+// and are looked up and updated by the decision stage of bm_meta_cache in one cycle. Hits then
+// run through two stages here: S2 accesses the hit way's data RAM, S3 takes the read data,
+// finishes a read-modify-write and loads the response. Fill and take-back writes and victim copies
+// share each way's single RAM port with S2, and S2 waits whenever one of them holds its way.
+module bm_meta_lookup
+  import bm_pkg::*;
+#(
+    parameter  int unsigned CACHE_KB   = 16,
+    localparam int unsigned SETS       = CACHE_KB * 1024 / (LINE_BYTES * META_WAYS),
+    localparam int unsigned SET_W      = $clog2(SETS),
+    localparam int unsigned LINE_TAG_W = LINE_ADDR_W - SET_W,
+    localparam int unsigned ROW_W      = SET_W + BEAT_W,
+    localparam int unsigned WAY_W      = $clog2(META_WAYS)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+
+    // Decision stage lookup
+    input  line_addr_t                                  query_line_i,
+    output logic        [META_WAYS-1:0]                 query_valid_o,
+    output logic        [META_WAYS-1:0]                 query_dirty_o,
+    output logic        [META_WAYS-1:0][LINE_TAG_W-1:0] query_tag_o,
+    output meta_class_e                                 query_cls_o    [META_WAYS],
+    output logic                                        query_hit_o,
+    output logic        [    WAY_W-1:0]                 query_hit_way_o,
+    output logic                                        victim_found_o,
+    output logic        [    WAY_W-1:0]                 victim_way_o,
+
+    // Table update at the decision stage's set
+    input logic                    update_valid_i,
+    input logic        [WAY_W-1:0] update_way_i,
+    input logic                    update_line_valid_i,
+    input logic                    update_dirty_i,
+    input logic                    update_owned_i,
+    input logic                    update_tag_i,
+    input meta_class_e             update_cls_i,
+    input logic                    update_touch_i,
+
+    // S2 intake
+    input  logic                                s2_load_i,
+    input  logic [$clog2(NUM_META_CLIENTS)-1:0] s2_client_i,
+    input  logic [              META_TAG_W-1:0] s2_tag_i,
+    input  logic                                s2_write_i,
+    input  logic [                  BEAT_W-1:0] s2_word_i,
+    input  logic [                         1:0] s2_wmask_i,
+    input  logic [              AXI_DATA_W-1:0] s2_wdata_i,
+    input  logic [                   WAY_W-1:0] s2_way_i,
+    input  logic                                s2_err_i,
+    output logic                                s2_ready_o,
+
+    // Rows with accesses still to come, for victim copies and fills
+    output logic             s2_valid_o,
+    output logic [WAY_W-1:0] s2_way_o,
+    output logic [SET_W-1:0] s2_set_o,
+    output logic             s3_valid_o,
+    output logic [WAY_W-1:0] s3_way_o,
+    output logic [SET_W-1:0] s3_set_o,
+
+    // Fill beats, never refused
+    input logic                  fill_valid_i,
+    input logic [     WAY_W-1:0] fill_way_i,
+    input logic [     ROW_W-1:0] fill_row_i,
+    input logic [AXI_DATA_W-1:0] fill_data_i,
+
+    // Take-back rows
+    input  logic                  move_valid_i,
+    input  logic [     WAY_W-1:0] move_way_i,
+    input  logic [     ROW_W-1:0] move_row_i,
+    input  logic [AXI_DATA_W-1:0] move_data_i,
+    output logic                  move_grant_o,
+
+    // Victim copies
+    input  logic                                 copy_valid_i,
+    input  logic [    WAY_W-1:0]                 copy_way_i,
+    input  logic [    ROW_W-1:0]                 copy_row_i,
+    output logic                                 copy_grant_o,
+    output logic [META_WAYS-1:0][AXI_DATA_W-1:0] ram_rdata_o,
+
+    // Responses
+    output logic      [NUM_META_CLIENTS-1:0] cache_cli_rsp_valid_o,
+    output meta_rsp_t                        cache_cli_rsp_o      [NUM_META_CLIENTS],
+
+    output logic busy_o
+);
+
+  localparam int unsigned CLIENT_W = $clog2(NUM_META_CLIENTS);
+  localparam int unsigned PLRU_W = META_WAYS - 1;
+
+  // Tag table
+
+  logic [SETS-1:0][META_WAYS-1:0] valid_q;
+  logic [SETS-1:0][META_WAYS-1:0] dirty_q;
+  logic [SETS-1:0][META_WAYS-1:0] owned_q;
+  logic [SETS-1:0][META_WAYS-1:0][LINE_TAG_W-1:0] tag_q;
+  meta_class_e [SETS-1:0][META_WAYS-1:0] cls_q;
+  logic [SETS-1:0][PLRU_W-1:0] plru_q;
+
+  logic [SET_W-1:0] query_set;
+  logic [LINE_TAG_W-1:0] query_tag;
+  logic [META_WAYS-1:0] query_match;
+  logic [PLRU_W-1:0] query_plru;
+  logic [WAY_W-1:0] plru_way;
+  logic [META_WAYS-1:0] usable;
+  logic [META_WAYS-1:0] usable_free;
+  logic [PLRU_W-1:0] touched_plru;
+
+  assign query_set  = query_line_i[SET_W-1:0];
+  assign query_tag  = query_line_i[LINE_ADDR_W-1:SET_W];
+  assign query_plru = plru_q[query_set];
+
+  for (genvar w = 0; w < META_WAYS; w++) begin : g_query
+    assign query_valid_o[w] = valid_q[query_set][w];
+    assign query_dirty_o[w] = dirty_q[query_set][w];
+    assign query_tag_o[w]   = tag_q[query_set][w];
+    assign query_cls_o[w]   = cls_q[query_set][w];
+    assign query_match[w]   = valid_q[query_set][w] && (tag_q[query_set][w] == query_tag);
+  end
+
+  // A way held by a miss register is neither a hit nor a victim until the register is freed
+  assign usable = ~owned_q[query_set];
+  assign usable_free = usable & ~query_valid_o;
+
+  always_comb begin
+    query_hit_o = 1'b0;
+    query_hit_way_o = '0;
+    for (int w = META_WAYS - 1; w >= 0; w--) begin
+      if (query_match[w] && usable[w]) begin
+        query_hit_o = 1'b1;
+        query_hit_way_o = WAY_W'(w);
+      end
+    end
+  end
+
+  // Victim: a free way first, then the tree pseudo-LRU way, then any usable way
+  assign plru_way = query_plru[0] ? {1'b1, query_plru[2]} : {1'b0, query_plru[1]};
+
+  always_comb begin
+    victim_found_o = |usable;
+    victim_way_o   = plru_way;
+    if (|usable_free) begin
+      for (int w = META_WAYS - 1; w >= 0; w--) begin
+        if (usable_free[w]) begin
+          victim_way_o = WAY_W'(w);
+        end
+      end
+    end else if (!usable[plru_way]) begin
+      for (int w = META_WAYS - 1; w >= 0; w--) begin
+        if (usable[w]) begin
+          victim_way_o = WAY_W'(w);
+        end
+      end
+    end
+  end
+
+  // Tree bits point away from the way just used
+  always_comb begin
+    touched_plru = query_plru;
+    touched_plru[0] = !update_way_i[1];
+    if (update_way_i[1]) begin
+      touched_plru[2] = !update_way_i[0];
+    end else begin
+      touched_plru[1] = !update_way_i[0];
+    end
+  end
+
+  for (genvar s = 0; s < SETS; s++) begin : g_set
+    logic update_here;
+    assign update_here = update_valid_i && (query_set == SET_W'(s));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        plru_q[s] <= '0;
+      end else if (flush_i) begin
+        plru_q[s] <= '0;
+      end else if (update_here && update_touch_i) begin
+        plru_q[s] <= touched_plru;
+      end
+    end
+
+    for (genvar w = 0; w < META_WAYS; w++) begin : g_way
+      logic update_way;
+      assign update_way = update_here && (update_way_i == WAY_W'(w));
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          valid_q[s][w] <= 1'b0;
+          dirty_q[s][w] <= 1'b0;
+          owned_q[s][w] <= 1'b0;
+        end else if (flush_i) begin
+          valid_q[s][w] <= 1'b0;
+          dirty_q[s][w] <= 1'b0;
+          owned_q[s][w] <= 1'b0;
+        end else if (update_way) begin
+          valid_q[s][w] <= update_line_valid_i;
+          dirty_q[s][w] <= update_dirty_i;
+          owned_q[s][w] <= update_owned_i;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (update_way && update_tag_i) begin
+          tag_q[s][w] <= query_tag;
+          cls_q[s][w] <= update_cls_i;
+        end
+      end
+    end
+  end
+
+  // Pipeline registers
+
+  logic s2_valid_q;
+  logic [CLIENT_W-1:0] s2_client_q;
+  logic [META_TAG_W-1:0] s2_tag_q;
+  logic s2_write_q;
+  logic [1:0] s2_wmask_q;
+  logic [AXI_DATA_W-1:0] s2_wdata_q;
+  logic [WAY_W-1:0] s2_way_q;
+  logic [ROW_W-1:0] s2_row_q;
+  logic s2_err_q;
+
+  logic s3_valid_q;
+  logic [CLIENT_W-1:0] s3_client_q;
+  logic [META_TAG_W-1:0] s3_tag_q;
+  logic s3_write_q;
+  logic s3_merge_q;
+  logic [1:0] s3_wmask_q;
+  logic [AXI_DATA_W-1:0] s3_wdata_q;
+  logic [WAY_W-1:0] s3_way_q;
+  logic [ROW_W-1:0] s3_row_q;
+  logic s3_err_q;
+
+  // RAM port arbitration: fill, S3 write, take-back, victim copy, S2
+
+  logic [META_WAYS-1:0] fill_here;
+  logic [META_WAYS-1:0] s3_wants;
+  logic [META_WAYS-1:0] move_here;
+  logic [META_WAYS-1:0] copy_here;
+  logic [META_WAYS-1:0] s2_here;
+  logic s2_full_write;
+  logic s2_needs_port;
+  logic s2_port;
+  logic s2_advance;
+  logic s3_write_grant;
+  logic s3_done;
+  logic s3_free;
+
+  for (genvar w = 0; w < META_WAYS; w++) begin : g_port
+    assign fill_here[w] = fill_valid_i && (fill_way_i == WAY_W'(w));
+    assign s3_wants[w]  = s3_valid_q && s3_merge_q && (s3_way_q == WAY_W'(w));
+  end
+
+  assign s3_write_grant = !fill_here[s3_way_q];
+  assign s3_done = s3_valid_q && (!s3_merge_q || s3_write_grant);
+  assign s3_free = !s3_valid_q || s3_done;
+
+  assign move_grant_o = move_valid_i && !fill_here[move_way_i] && !s3_wants[move_way_i];
+
+  // A copy must not read a row before an access that was decided ahead of its eviction
+  assign copy_grant_o = copy_valid_i && !fill_here[copy_way_i] && !s3_wants[copy_way_i]
+      && !(move_grant_o && move_way_i == copy_way_i)
+      && !(s2_valid_q && s2_way_q == copy_way_i && s2_row_q[ROW_W-1:BEAT_W] == copy_row_i[ROW_W-1:BEAT_W]);
+
+  for (genvar w = 0; w < META_WAYS; w++) begin : g_taken
+    assign move_here[w] = move_grant_o && (move_way_i == WAY_W'(w));
+    assign copy_here[w] = copy_grant_o && (copy_way_i == WAY_W'(w));
+  end
+
+  assign s2_full_write = s2_write_q && (s2_wmask_q == 2'b11);
+  assign s2_needs_port = !s2_err_q;
+  assign s2_port = !fill_here[s2_way_q] && !s3_wants[s2_way_q] && !move_here[s2_way_q]
+      && !copy_here[s2_way_q];
+
+  // S2 touches the RAM only when it moves on, so a stalled S3 keeps its read data
+  assign s2_advance = s2_valid_q && s3_free && (!s2_needs_port || s2_port);
+  assign s2_ready_o = !s2_valid_q || s2_advance;
+
+  for (genvar w = 0; w < META_WAYS; w++) begin : g_s2_here
+    assign s2_here[w] = s2_advance && s2_needs_port && (s2_way_q == WAY_W'(w));
+  end
+
+  // S2 register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else if (s2_load_i || s2_advance) begin
+      s2_valid_q <= s2_load_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_load_i) begin
+      s2_client_q <= s2_client_i;
+      s2_tag_q <= s2_tag_i;
+      s2_write_q <= s2_write_i;
+      s2_wmask_q <= s2_wmask_i;
+      s2_wdata_q <= s2_wdata_i;
+      s2_way_q <= s2_way_i;
+      s2_row_q <= {query_set, s2_word_i};
+      s2_err_q <= s2_err_i;
+    end
+  end
+
+  // S3 register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+    end else if (s2_advance || s3_done) begin
+      s3_valid_q <= s2_advance;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_advance) begin
+      s3_client_q <= s2_client_q;
+      s3_tag_q <= s2_tag_q;
+      s3_write_q <= s2_write_q;
+      s3_merge_q <= s2_write_q && !s2_full_write && !s2_err_q;
+      s3_wmask_q <= s2_wmask_q;
+      s3_wdata_q <= s2_wdata_q;
+      s3_way_q <= s2_way_q;
+      s3_row_q <= s2_row_q;
+      s3_err_q <= s2_err_q;
+    end
+  end
+
+  // Data RAMs, one per way, only the addressed way enabled
+
+  logic [AXI_DATA_W-1:0] s3_rdata;
+  logic [AXI_DATA_W-1:0] s3_merged;
+
+  assign s3_rdata = ram_rdata_o[s3_way_q];
+  assign s3_merged = {
+    s3_wmask_q[1] ? s3_wdata_q[AXI_DATA_W-1:TAG_W] : s3_rdata[AXI_DATA_W-1:TAG_W],
+    s3_wmask_q[0] ? s3_wdata_q[TAG_W-1:0] : s3_rdata[TAG_W-1:0]
+  };
+
+  for (genvar w = 0; w < META_WAYS; w++) begin : g_ram
+    logic ram_enable;
+    logic ram_write;
+    logic [ROW_W-1:0] ram_addr;
+    logic [AXI_DATA_W-1:0] ram_wdata;
+    logic s3_here;
+
+    assign s3_here = s3_wants[w] && s3_write_grant;
+
+    always_comb begin
+      ram_enable = 1'b1;
+      ram_write  = 1'b1;
+      ram_addr   = s2_row_q;
+      ram_wdata  = s2_wdata_q;
+      if (fill_here[w]) begin
+        ram_addr  = fill_row_i;
+        ram_wdata = fill_data_i;
+      end else if (s3_here) begin
+        ram_addr  = s3_row_q;
+        ram_wdata = s3_merged;
+      end else if (move_here[w]) begin
+        ram_addr  = move_row_i;
+        ram_wdata = move_data_i;
+      end else if (copy_here[w]) begin
+        ram_write = 1'b0;
+        ram_addr  = copy_row_i;
+      end else if (s2_here[w]) begin
+        ram_write = s2_full_write;
+      end else begin
+        ram_enable = 1'b0;
+        ram_write  = 1'b0;
+      end
+    end
+
+    bm_ram_1rw #(
+        .DEPTH(SETS * BEATS_PER_LINE),
+        .WIDTH(AXI_DATA_W)
+    ) u_data (
+        .clk_i   (clk_i),
+        .enable_i(ram_enable),
+        .write_i (ram_write),
+        .addr_i  (ram_addr),
+        .wdata_i (ram_wdata),
+        .rdata_o (ram_rdata_o[w])
+    );
+  end
+
+  // Responses
+
+  logic [NUM_META_CLIENTS-1:0] rsp_valid_q;
+  meta_rsp_t rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= '0;
+    end else if (s3_done || (|rsp_valid_q)) begin
+      for (int c = 0; c < NUM_META_CLIENTS; c++) begin
+        rsp_valid_q[c] <= s3_done && (s3_client_q == CLIENT_W'(c));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_done) begin
+      rsp_q.rdata <= (s3_write_q || s3_err_q) ? '0 : s3_rdata;
+      rsp_q.tag   <= s3_tag_q;
+      rsp_q.err   <= s3_err_q;
+    end
+  end
+
+  assign cache_cli_rsp_valid_o = rsp_valid_q;
+  for (genvar c = 0; c < NUM_META_CLIENTS; c++) begin : g_rsp
+    assign cache_cli_rsp_o[c] = rsp_q;
+  end
+
+  assign s2_valid_o = s2_valid_q;
+  assign s2_way_o = s2_way_q;
+  assign s2_set_o = s2_row_q[ROW_W-1:BEAT_W];
+  assign s3_valid_o = s3_valid_q;
+  assign s3_way_o = s3_way_q;
+  assign s3_set_o = s3_row_q[ROW_W-1:BEAT_W];
+
+  assign busy_o = s2_valid_q || s3_valid_q || (|rsp_valid_q);
+
+endmodule

@@ -1,0 +1,317 @@
+// Miss registers of the metadata cache. Each one owns the way it fills, waits until any dirty
+// victim has been copied out and no older access to the way's row is left, then fetches the line
+// from memory (or has it moved back from the eviction buffer) and writes the beats into the way
+// as they arrive. Once the line is in, the decision stage installs it and replays the merged
+// requests, and the register is freed after the last replay.
+module bm_meta_mshr
+  import bm_pkg::*;
+#(
+    parameter  int unsigned SET_W   = 6,
+    localparam int unsigned WAY_W   = $clog2(META_WAYS),
+    localparam int unsigned ROW_W   = SET_W + BEAT_W,
+    localparam int unsigned MSHR_W  = $clog2(NUM_MSHRS),
+    localparam int unsigned ENTRY_W = $clog2(NUM_EVICT_ENTRIES)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+
+    // Decision stage lookup
+    input  line_addr_t                            query_line_i,
+    output logic                                  match_o,
+    output logic       [   MSHR_W-1:0]            match_index_o,
+    output logic       [NUM_MSHRS-1:0]            replay_o,
+    output logic       [NUM_MSHRS-1:0]            err_o,
+    output logic       [NUM_MSHRS-1:0]            take_o,
+    output logic       [NUM_MSHRS-1:0][WAY_W-1:0] way_o,
+    output line_addr_t [NUM_MSHRS-1:0]            line_o,
+    output logic       [NUM_MSHRS-1:0]            done_o,
+    output logic                                  free_found_o,
+    output logic       [   MSHR_W-1:0]            free_index_o,
+
+    // Decision stage commits
+    input  logic                     alloc_valid_i,
+    input  line_addr_t               alloc_line_i,
+    input  logic       [  WAY_W-1:0] alloc_way_i,
+    input  logic                     alloc_take_i,
+    input  logic       [ENTRY_W-1:0] alloc_entry_i,
+    input  logic                     alloc_copy_i,
+    input  logic       [ENTRY_W-1:0] alloc_copy_entry_i,
+    input  logic                     install_valid_i,
+    input  logic       [ MSHR_W-1:0] install_index_i,
+    input  logic                     install_free_i,
+    input  logic                     release_valid_i,
+    input  logic       [ MSHR_W-1:0] release_index_i,
+    output logic                     freed_o,
+
+    // Eviction buffer
+    input  logic               copy_done_valid_i,
+    input  logic [ENTRY_W-1:0] copy_done_entry_i,
+    input  logic               move_busy_i,
+    output logic               move_start_o,
+    output logic [ENTRY_W-1:0] move_entry_o,
+    output logic [  WAY_W-1:0] move_way_o,
+    output logic [  SET_W-1:0] move_set_o,
+    output logic [ MSHR_W-1:0] move_mshr_o,
+    input  logic               move_done_valid_i,
+    input  logic [ MSHR_W-1:0] move_done_mshr_i,
+
+    // Rows with accesses still to come
+    input logic             s2_valid_i,
+    input logic [WAY_W-1:0] s2_way_i,
+    input logic [SET_W-1:0] s2_set_i,
+    input logic             s3_valid_i,
+    input logic [WAY_W-1:0] s3_way_i,
+    input logic [SET_W-1:0] s3_set_i,
+
+    // Memory
+    output logic     cache_mem_ar_valid_o,
+    output eng_cmd_t cache_mem_ar_o,
+    input  logic     mem_cache_ar_ready_i,
+    input  logic     mem_cache_r_valid_i,
+    input  eng_r_t   mem_cache_r_i,
+
+    // Fill beats into the data RAMs
+    output logic                  fill_valid_o,
+    output logic [     WAY_W-1:0] fill_way_o,
+    output logic [     ROW_W-1:0] fill_row_o,
+    output logic [AXI_DATA_W-1:0] fill_data_o,
+
+    output logic busy_o
+);
+
+  typedef enum logic [2:0] {
+    MSHR_FREE   = 3'd0,
+    MSHR_PREP   = 3'd1,
+    MSHR_READY  = 3'd2,
+    MSHR_FETCH  = 3'd3,
+    MSHR_DONE   = 3'd4,
+    MSHR_REPLAY = 3'd5
+  } mshr_state_e;
+
+  mshr_state_e [NUM_MSHRS-1:0] state_q;
+  line_addr_t [NUM_MSHRS-1:0] line_q;
+  logic [NUM_MSHRS-1:0][WAY_W-1:0] way_q;
+  logic [NUM_MSHRS-1:0] take_q;
+  logic [NUM_MSHRS-1:0][ENTRY_W-1:0] entry_q;
+  logic [NUM_MSHRS-1:0] copy_wait_q;
+  logic [NUM_MSHRS-1:0][ENTRY_W-1:0] copy_entry_q;
+  logic [NUM_MSHRS-1:0] err_q;
+
+  logic [NUM_MSHRS-1:0] busy;
+  logic [NUM_MSHRS-1:0] match;
+  logic [NUM_MSHRS-1:0] prep_clear;
+  logic [NUM_MSHRS-1:0] fetch_ready;
+  logic [NUM_MSHRS-1:0] move_ready;
+
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_status
+    logic [SET_W-1:0] set;
+    assign set = line_q[m][SET_W-1:0];
+    assign busy[m] = (state_q[m] != MSHR_FREE);
+    assign match[m] = busy[m] && (line_q[m] == query_line_i);
+    assign replay_o[m] = (state_q[m] == MSHR_REPLAY);
+    assign done_o[m] = (state_q[m] == MSHR_DONE);
+    assign prep_clear[m] = !copy_wait_q[m]
+        && !(s2_valid_i && s2_way_i == way_q[m] && s2_set_i == set)
+        && !(s3_valid_i && s3_way_i == way_q[m] && s3_set_i == set);
+    assign fetch_ready[m] = (state_q[m] == MSHR_READY) && !take_q[m];
+    assign move_ready[m] = (state_q[m] == MSHR_READY) && take_q[m];
+  end
+
+  assign err_o  = err_q;
+  assign take_o = take_q;
+  assign way_o  = way_q;
+  assign line_o = line_q;
+
+  always_comb begin
+    match_o = 1'b0;
+    match_index_o = '0;
+    free_found_o = 1'b0;
+    free_index_o = '0;
+    for (int m = NUM_MSHRS - 1; m >= 0; m--) begin
+      if (match[m]) begin
+        match_o = 1'b1;
+        match_index_o = MSHR_W'(m);
+      end
+      if (!busy[m]) begin
+        free_found_o = 1'b1;
+        free_index_o = MSHR_W'(m);
+      end
+    end
+  end
+
+  // Fill requests
+
+  logic ar_valid_q;
+  eng_cmd_t ar_q;
+  logic ar_free;
+  logic ar_found;
+  logic [MSHR_W-1:0] ar_index;
+  logic ar_issue;
+
+  always_comb begin
+    ar_found = 1'b0;
+    ar_index = '0;
+    for (int m = NUM_MSHRS - 1; m >= 0; m--) begin
+      if (fetch_ready[m]) begin
+        ar_found = 1'b1;
+        ar_index = MSHR_W'(m);
+      end
+    end
+  end
+
+  assign ar_free  = !ar_valid_q || mem_cache_ar_ready_i;
+  assign ar_issue = ar_free && ar_found;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_free) begin
+      ar_valid_q <= ar_issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_issue) begin
+      ar_q.index <= ENG_INDEX_W'(ar_index);
+      ar_q.line_addr <= line_q[ar_index];
+    end
+  end
+
+  assign cache_mem_ar_valid_o = ar_valid_q;
+  assign cache_mem_ar_o = ar_q;
+
+  // Take-back moves, one at a time
+
+  logic move_found;
+  logic [MSHR_W-1:0] move_index;
+
+  always_comb begin
+    move_found = 1'b0;
+    move_index = '0;
+    for (int m = NUM_MSHRS - 1; m >= 0; m--) begin
+      if (move_ready[m]) begin
+        move_found = 1'b1;
+        move_index = MSHR_W'(m);
+      end
+    end
+  end
+
+  assign move_start_o = move_found && !move_busy_i;
+  assign move_entry_o = entry_q[move_index];
+  assign move_way_o   = way_q[move_index];
+  assign move_set_o   = line_q[move_index][SET_W-1:0];
+  assign move_mshr_o  = move_index;
+
+  // Fill beats are registered once and then always win their way's RAM port
+
+  logic [MSHR_W-1:0] beat_mshr;
+  logic beat_err;
+  logic fill_valid_q;
+  logic fill_last_q;
+  logic [MSHR_W-1:0] fill_mshr_q;
+  logic [WAY_W-1:0] fill_way_q;
+  logic [ROW_W-1:0] fill_row_q;
+  logic [AXI_DATA_W-1:0] fill_data_q;
+
+  assign beat_mshr = mem_cache_r_i.index[MSHR_W-1:0];
+  assign beat_err  = mem_cache_r_valid_i && (mem_cache_r_i.resp != AXI_RESP_OKAY);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_valid_q <= 1'b0;
+    end else if (mem_cache_r_valid_i || fill_valid_q) begin
+      fill_valid_q <= mem_cache_r_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mem_cache_r_valid_i) begin
+      fill_last_q <= mem_cache_r_i.last;
+      fill_mshr_q <= beat_mshr;
+      fill_way_q  <= way_q[beat_mshr];
+      fill_row_q  <= {line_q[beat_mshr][SET_W-1:0], mem_cache_r_i.beat};
+      fill_data_q <= mem_cache_r_i.data;
+    end
+  end
+
+  assign fill_valid_o = fill_valid_q;
+  assign fill_way_o   = fill_way_q;
+  assign fill_row_o   = fill_row_q;
+  assign fill_data_o  = fill_data_q;
+
+  // Registers
+
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_mshr
+    logic alloc_here;
+    logic ar_here;
+    logic move_here;
+    logic last_beat_here;
+    logic move_done_here;
+    logic install_here;
+    logic release_here;
+    logic copy_done_here;
+
+    assign alloc_here = alloc_valid_i && (free_index_o == MSHR_W'(m));
+    assign ar_here = ar_issue && (ar_index == MSHR_W'(m));
+    assign move_here = move_start_o && (move_index == MSHR_W'(m));
+    assign last_beat_here = fill_valid_q && fill_last_q && (fill_mshr_q == MSHR_W'(m));
+    assign move_done_here = move_done_valid_i && (move_done_mshr_i == MSHR_W'(m));
+    assign install_here = install_valid_i && (install_index_i == MSHR_W'(m));
+    assign release_here = release_valid_i && (release_index_i == MSHR_W'(m));
+    assign copy_done_here = copy_done_valid_i && (copy_entry_q[m] == copy_done_entry_i);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_q[m] <= MSHR_FREE;
+      end else if (flush_i) begin
+        state_q[m] <= MSHR_FREE;
+      end else begin
+        unique case (state_q[m])
+          MSHR_FREE:   if (alloc_here) state_q[m] <= MSHR_PREP;
+          MSHR_PREP:   if (prep_clear[m]) state_q[m] <= MSHR_READY;
+          MSHR_READY:  if (ar_here || move_here) state_q[m] <= MSHR_FETCH;
+          MSHR_FETCH:  if (last_beat_here || move_done_here) state_q[m] <= MSHR_DONE;
+          MSHR_DONE: begin
+            if (install_here) state_q[m] <= install_free_i ? MSHR_FREE : MSHR_REPLAY;
+          end
+          MSHR_REPLAY: if (release_here) state_q[m] <= MSHR_FREE;
+          default:     state_q[m] <= MSHR_FREE;
+        endcase
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (alloc_here) begin
+        line_q[m] <= alloc_line_i;
+        way_q[m] <= alloc_way_i;
+        take_q[m] <= alloc_take_i;
+        entry_q[m] <= alloc_entry_i;
+        copy_entry_q[m] <= alloc_copy_entry_i;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_wait_q[m] <= 1'b0;
+      end else if (alloc_here || copy_done_here) begin
+        copy_wait_q[m] <= alloc_here && alloc_copy_i;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        err_q[m] <= 1'b0;
+      end else if (alloc_here || (beat_err && beat_mshr == MSHR_W'(m))) begin
+        err_q[m] <= !alloc_here;
+      end
+    end
+  end
+
+  assign freed_o = (install_valid_i && install_free_i) || release_valid_i;
+
+  assign busy_o  = (|busy) || fill_valid_q;
+
+endmodule
