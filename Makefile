@@ -1,15 +1,15 @@
 # Blida-MEE build, lint and test entry points
 
 include tools/tools.mk
+include model/model.mk
 
 BUILD := build
 
 RTL_LISTS := $(if $(wildcard rtl/bm_top.f),rtl/bm_top.f,$(wildcard rtl/bm_*.f))
 LINT_WAIVERS := $(wildcard rtl/bm_lint_waivers.vlt)
 SYNTH_UNITS := bm_pad_engine bm_mac_engine
-MODELS := $(wildcard model/*.m)
 
-.PHONY: all lint test elab synth-units synth model mutants clean
+.PHONY: all lint test elab synth-units synth mutants clean
 
 all: lint test elab
 
@@ -68,19 +68,6 @@ synth-units:
 synth:
 	@test -f rtl/bm_top.f || { echo "synth: rtl/bm_top.f is missing"; exit 1; }
 	$(SYNTH_RUN) bm_top rtl/bm_top.f $(BUILD)/synth
-
-model:
-	@test -n "$(MODELS)" || { echo "model: no Murphi model in model/"; exit 1; }
-	@mkdir -p $(BUILD)/model
-	@status=0; \
-	for source in $(MODELS); do \
-	  name=$$(basename $$source .m); \
-	  echo "== $$name"; \
-	  rumur --output $(BUILD)/model/$$name.c $$source && \
-	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread && \
-	  $(BUILD)/model/$$name || status=1; \
-	done; \
-	exit $$status
 
 mutants:
 	@SIM_RUN=$(SIM_RUN) scripts/mutant_ci.sh
