@@ -1,0 +1,300 @@
+// Request tracker assertions, bound into bm_req_tracker
+module bm_req_tracker_checker
+  import bm_pkg::*;
+  import bm_trk_pkg::*;
+#(
+    parameter int unsigned NUM_READ_TRACKERS = 32,
+    parameter int unsigned AGE_LIMIT = 100000
+) (
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    // upstream
+    input logic                                s_axi_awvalid_i,
+    input logic                                s_axi_awready_o,
+    input logic       [            S_ID_W-1:0] s_axi_awid_i,
+    input logic                                s_axi_wvalid_i,
+    input logic                                s_axi_wready_o,
+    input logic                                s_axi_wlast_i,
+    input logic                                s_axi_bvalid_o,
+    input logic                                s_axi_bready_i,
+    input logic       [            S_ID_W-1:0] s_axi_bid_o,
+    input logic       [                   1:0] s_axi_bresp_o,
+    input logic                                s_axi_arvalid_i,
+    input logic                                s_axi_arready_o,
+    input logic       [            S_ID_W-1:0] s_axi_arid_i,
+    input logic       [         AXI_LEN_W-1:0] s_axi_arlen_i,
+    input logic                                s_axi_rvalid_o,
+    input logic                                s_axi_rready_i,
+    input logic       [            S_ID_W-1:0] s_axi_rid_o,
+    input logic       [        AXI_DATA_W-1:0] s_axi_rdata_o,
+    input logic       [                   1:0] s_axi_rresp_o,
+    input logic                                s_axi_rlast_o,
+    // internal
+    input logic                                rd_alloc_valid,
+    input logic       [       READ_SLOT_W-1:0] rd_alloc_slot,
+    input trk_req_t                            rd_alloc_req,
+    input trk_dep_t                            rd_alloc_dep,
+    input logic                                wr_alloc_valid,
+    input logic       [      WRITE_SLOT_W-1:0] wr_alloc_slot,
+    input trk_req_t                            wr_alloc_req,
+    input logic       [ MAX_READ_TRACKERS-1:0] rd_free,
+    input logic       [ MAX_READ_TRACKERS-1:0] rd_pending,
+    input logic       [ MAX_READ_TRACKERS-1:0] rd_release,
+    input line_addr_t [ MAX_READ_TRACKERS-1:0] rd_active_line,
+    input logic       [NUM_WRITE_TRACKERS-1:0] wr_free,
+    input logic       [NUM_WRITE_TRACKERS-1:0] wr_pending,
+    input logic       [NUM_WRITE_TRACKERS-1:0] wr_done,
+    input line_addr_t [NUM_WRITE_TRACKERS-1:0] wr_active_line,
+    input logic                                rd_done_valid,
+    input logic       [       READ_SLOT_W-1:0] rd_done_slot,
+    input logic       [NUM_WRITE_TRACKERS-1:0] rd_dep_q          [NUM_READ_TRACKERS],
+    // services
+    input logic                                trk_ctr_valid_o,
+    input ctr_req_t                            trk_ctr_req_o,
+    input logic                                ctr_trk_ready_i,
+    input logic                                trk_mem_ar_valid_o,
+    input dn_ar_t                              trk_mem_ar_o,
+    input logic                                mem_trk_ar_ready_i,
+    input logic       [                   1:0] tag_valid,
+    input logic       [                   1:0] open_valid
+);
+
+  localparam int unsigned NUM_IDS = 2 ** S_ID_W;
+  localparam int unsigned N = NUM_READ_TRACKERS;
+
+  logic ar_fire;
+  logic aw_fire;
+  logic r_fire;
+  logic b_fire;
+
+  assign ar_fire = s_axi_arvalid_i && s_axi_arready_o;
+  assign aw_fire = s_axi_awvalid_i && s_axi_awready_o;
+  assign r_fire  = s_axi_rvalid_o && s_axi_rready_i;
+  assign b_fire  = s_axi_bvalid_o && s_axi_bready_i;
+
+  // AXI slave handshakes
+
+  r_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axi_rvalid_o && !s_axi_rready_i |=> s_axi_rvalid_o && $stable(
+      {s_axi_rid_o, s_axi_rdata_o, s_axi_rresp_o, s_axi_rlast_o}
+  ));
+
+  b_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axi_bvalid_o && !s_axi_bready_i |=> s_axi_bvalid_o && $stable(
+      {s_axi_bid_o, s_axi_bresp_o}
+  ));
+
+  r_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s_axi_rvalid_o |-> !$isunknown(
+      {s_axi_rid_o, s_axi_rresp_o, s_axi_rlast_o}
+  ));
+
+  b_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s_axi_bvalid_o |-> !$isunknown(
+      {s_axi_bid_o, s_axi_bresp_o}
+  ));
+
+  ready_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {s_axi_arready_o, s_axi_awready_o, s_axi_wready_o, s_axi_rvalid_o, s_axi_bvalid_o}
+  ));
+
+  // Nothing is accepted in the first cycle after reset
+  no_accept_after_reset :
+  assert property (@(posedge clk_i) $rose(rst_ni) |-> !s_axi_arready_o && !s_axi_awready_o);
+
+  // Response bookkeeping per ID
+
+  int unsigned writes_open[NUM_IDS];
+  int unsigned read_len[NUM_IDS][$];
+  int unsigned read_slot[NUM_IDS][$];
+  int unsigned beat_count;
+  logic burst_open;
+  logic [S_ID_W-1:0] burst_id;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < NUM_IDS; i++) begin
+        writes_open[i] <= 0;
+        read_len[i].delete();
+        read_slot[i].delete();
+      end
+      beat_count <= 0;
+      burst_open <= 1'b0;
+    end else begin
+      if (ar_fire) begin
+        read_len[s_axi_arid_i].push_back(int'(s_axi_arlen_i));
+        read_slot[s_axi_arid_i].push_back(int'(rd_alloc_slot));
+      end
+      if (aw_fire) writes_open[s_axi_awid_i] <= writes_open[s_axi_awid_i] + 1;
+      if (r_fire) begin
+        // exactly one response, RLAST on the last beat
+        r_for_request :
+        assert (read_len[s_axi_rid_o].size() > 0)
+        else $error("R beat for ID %0d with no read outstanding", s_axi_rid_o);
+        if (read_len[s_axi_rid_o].size() > 0) begin
+          rlast_on_last_beat :
+          assert (s_axi_rlast_o == (beat_count == read_len[s_axi_rid_o][0]))
+          else
+            $error(
+                "RLAST %0d on beat %0d of %0d",
+                s_axi_rlast_o,
+                beat_count,
+                read_len[s_axi_rid_o][0] + 1
+            );
+        end
+        // no interleaving
+        if (burst_open) begin
+          r_not_interleaved :
+          assert (s_axi_rid_o == burst_id)
+          else $error("R of ID %0d inside a burst of ID %0d", s_axi_rid_o, burst_id);
+        end
+        if (s_axi_rlast_o) begin
+          beat_count <= 0;
+          burst_open <= 1'b0;
+          if (read_len[s_axi_rid_o].size() > 0) void'(read_len[s_axi_rid_o].pop_front());
+        end else begin
+          beat_count <= beat_count + 1;
+          burst_open <= 1'b1;
+          burst_id   <= s_axi_rid_o;
+        end
+      end
+      if (b_fire) begin
+        b_for_request :
+        assert (writes_open[s_axi_bid_o] > 0 || aw_fire && s_axi_awid_i == s_axi_bid_o)
+        else $error("B for ID %0d with no write outstanding", s_axi_bid_o);
+        writes_open[s_axi_bid_o] <= writes_open[s_axi_bid_o] - 1
+            + ((aw_fire && s_axi_awid_i == s_axi_bid_o) ? 1 : 0);
+      end
+      // per-ID order: a read finishes upstream only as the oldest of its ID
+      if (rd_done_valid) begin
+        for (int i = 0; i < NUM_IDS; i++) begin
+          foreach (read_slot[i][k]) begin
+            if (read_slot[i][k] == int'(rd_done_slot)) begin
+              r_id_order :
+              assert (k == 0)
+              else
+                $error(
+                    "read slot %0d of ID %0d finished ahead of %0d older ones", rd_done_slot, i, k
+                );
+              read_slot[i].delete(k);
+              break;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Same-line order, kept here from the request stream alone
+
+  logic [NUM_WRITE_TRACKERS-1:0] read_waits[N];
+  logic [MAX_READ_TRACKERS-1:0] write_waits[NUM_WRITE_TRACKERS];
+  logic [NUM_WRITE_TRACKERS-1:0] alloc_older_writes;
+  logic [MAX_READ_TRACKERS-1:0] alloc_older_reads;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WRITE_TRACKERS; w++) begin
+      alloc_older_writes[w] = wr_pending[w] && !wr_done[w]
+          && wr_active_line[w] == rd_alloc_req.addr[AXI_ADDR_W-1:LINE_OFFSET_W];
+    end
+    if (wr_alloc_valid && wr_alloc_req.kind == TRK_PROTECTED
+        && wr_alloc_req.addr[AXI_ADDR_W-1:LINE_OFFSET_W]
+        == rd_alloc_req.addr[AXI_ADDR_W-1:LINE_OFFSET_W]) begin
+      alloc_older_writes[wr_alloc_slot] = 1'b1;
+    end
+    if (rd_alloc_req.kind != TRK_PROTECTED) alloc_older_writes = '0;
+    for (int s = 0; s < MAX_READ_TRACKERS; s++) begin
+      alloc_older_reads[s] = rd_pending[s] && !rd_release[s]
+          && rd_active_line[s] == wr_alloc_req.addr[AXI_ADDR_W-1:LINE_OFFSET_W];
+    end
+    if (wr_alloc_req.kind != TRK_PROTECTED) alloc_older_reads = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < N; s++) read_waits[s] <= '0;
+      for (int w = 0; w < NUM_WRITE_TRACKERS; w++) write_waits[w] <= '0;
+    end else begin
+      for (int s = 0; s < N; s++) read_waits[s] <= read_waits[s] & ~wr_done;
+      for (int w = 0; w < NUM_WRITE_TRACKERS; w++) write_waits[w] <= write_waits[w] & ~rd_release;
+      if (rd_alloc_valid) read_waits[rd_alloc_slot] <= alloc_older_writes;
+      if (wr_alloc_valid) write_waits[wr_alloc_slot] <= alloc_older_reads;
+    end
+  end
+
+  // The intake hands over exactly the older pending writes of the line
+  read_dep_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_alloc_valid |-> rd_alloc_dep == {alloc_older_writes, {MAX_READ_TRACKERS{1'b0}}});
+
+  // No data read of a protected line while an older write to it is pending
+  logic ar_read_fire;
+  logic [READ_SLOT_W-1:0] ar_read_slot;
+  assign ar_read_fire = trk_mem_ar_valid_o && mem_trk_ar_ready_i && !trk_mem_ar_o.pass
+      && (trk_mem_ar_o.slot < CHK_SLOT_W'(CHK_SLOT_WRITE_BASE));
+  assign ar_read_slot = READ_SLOT_W'(trk_mem_ar_o.slot);
+
+  read_ar_after_older_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_read_fire |->
+      (rd_alloc_valid && rd_alloc_slot == ar_read_slot) ? (alloc_older_writes == '0)
+                                                        : (read_waits[ar_read_slot] == '0));
+
+  // A younger write never increments before the older reads of its line are released
+  logic increment_fire;
+  logic [WRITE_SLOT_W-1:0] increment_slot;
+  assign increment_fire = trk_ctr_valid_o && ctr_trk_ready_i
+      && trk_ctr_req_o.op == CTR_OP_INCREMENT;
+  assign increment_slot = WRITE_SLOT_W'(trk_ctr_req_o.slot);
+
+  write_increment_after_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      increment_fire |-> write_waits[increment_slot] == '0);
+
+  // Dependency bits of the read trackers only clear on a write's done event
+  for (genvar s = 0; s < N; s++) begin : g_dep
+    for (genvar w = 0; w < NUM_WRITE_TRACKERS; w++) begin : g_bit
+      dep_clears_on_event :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          rd_dep_q[s][w] && !rd_free[s] |=> rd_dep_q[s][w] || $past(
+          wr_done[w]
+      ) || rd_free[s]);
+    end
+  end
+
+  // Services without a ready never collide
+  tag_one_side :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(&tag_valid));
+
+  // Bounded age of every tracker
+  int unsigned read_age[N];
+  int unsigned write_age[NUM_WRITE_TRACKERS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < N; s++) read_age[s] <= 0;
+      for (int w = 0; w < NUM_WRITE_TRACKERS; w++) write_age[w] <= 0;
+    end else begin
+      for (int s = 0; s < N; s++) read_age[s] <= rd_free[s] ? 0 : read_age[s] + 1;
+      for (int w = 0; w < NUM_WRITE_TRACKERS; w++)
+      write_age[w] <= wr_free[w] ? 0 : write_age[w] + 1;
+    end
+  end
+
+  for (genvar s = 0; s < N; s++) begin : g_read_age
+    read_age_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) read_age[s] < AGE_LIMIT);
+  end
+
+  for (genvar w = 0; w < NUM_WRITE_TRACKERS; w++) begin : g_write_age
+    write_age_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) write_age[w] < AGE_LIMIT);
+  end
+
+  logic unused_checker;
+  assign unused_checker = ^{s_axi_wvalid_i, s_axi_wready_o, s_axi_wlast_i, open_valid};
+
+endmodule

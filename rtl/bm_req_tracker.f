@@ -1,0 +1,12 @@
+rtl/bm_pkg.sv
+rtl/bm_trk_pkg.sv
+rtl/bm_rr_arb.sv
+rtl/bm_fifo.sv
+rtl/bm_ram_1r1w.sv
+rtl/bm_trk_intake.sv
+rtl/bm_trk_rresp.sv
+rtl/bm_trk_read.sv
+rtl/bm_trk_wpick.sv
+rtl/bm_trk_wdata.sv
+rtl/bm_trk_write.sv
+rtl/bm_req_tracker.sv

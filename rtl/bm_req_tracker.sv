@@ -1,0 +1,541 @@
+// Request tracker: the upstream AXI slave of the engine. The intake classifies and allocates
+// every request, the read side and the write side run their own trackers, and this level
+// shares the counter manager, the pad engine, the MAC engine, the metadata cache and the memory
+// port between the two sides and steers every response back by its check slot.
+module bm_req_tracker
+  import bm_pkg::*;
+  import bm_trk_pkg::*;
+#(
+    parameter int unsigned NUM_READ_TRACKERS = 32
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // upstream AXI4 slave
+    input  logic                           s_axi_awvalid_i,
+    output logic                           s_axi_awready_o,
+    input  logic          [    S_ID_W-1:0] s_axi_awid_i,
+    input  logic          [AXI_ADDR_W-1:0] s_axi_awaddr_i,
+    input  logic          [ AXI_LEN_W-1:0] s_axi_awlen_i,
+    input  logic          [AXI_SIZE_W-1:0] s_axi_awsize_i,
+    input  logic          [           1:0] s_axi_awburst_i,
+    input  logic                           s_axi_awlock_i,
+    input  logic          [           3:0] s_axi_awcache_i,
+    input  logic          [           2:0] s_axi_awprot_i,
+    input  logic          [           3:0] s_axi_awqos_i,
+    input  logic                           s_axi_wvalid_i,
+    output logic                           s_axi_wready_o,
+    input  logic          [AXI_DATA_W-1:0] s_axi_wdata_i,
+    input  logic          [AXI_STRB_W-1:0] s_axi_wstrb_i,
+    input  logic                           s_axi_wlast_i,
+    output logic                           s_axi_bvalid_o,
+    input  logic                           s_axi_bready_i,
+    output logic          [    S_ID_W-1:0] s_axi_bid_o,
+    output logic          [           1:0] s_axi_bresp_o,
+    input  logic                           s_axi_arvalid_i,
+    output logic                           s_axi_arready_o,
+    input  logic          [    S_ID_W-1:0] s_axi_arid_i,
+    input  logic          [AXI_ADDR_W-1:0] s_axi_araddr_i,
+    input  logic          [ AXI_LEN_W-1:0] s_axi_arlen_i,
+    input  logic          [AXI_SIZE_W-1:0] s_axi_arsize_i,
+    input  logic          [           1:0] s_axi_arburst_i,
+    input  logic                           s_axi_arlock_i,
+    input  logic          [           3:0] s_axi_arcache_i,
+    input  logic          [           2:0] s_axi_arprot_i,
+    input  logic          [           3:0] s_axi_arqos_i,
+    output logic                           s_axi_rvalid_o,
+    input  logic                           s_axi_rready_i,
+    output logic          [    S_ID_W-1:0] s_axi_rid_o,
+    output logic          [AXI_DATA_W-1:0] s_axi_rdata_o,
+    output logic          [           1:0] s_axi_rresp_o,
+    output logic                           s_axi_rlast_o,
+    // control
+    input  cfg_t                           cfg_i,
+    input  logic                           ctrl_trk_accept_i,
+    output logic                           trk_ctrl_idle_o,
+    // counter manager
+    output logic                           trk_ctr_valid_o,
+    output ctr_req_t                       trk_ctr_req_o,
+    input  logic                           ctr_trk_ready_i,
+    input  logic                           ctr_trk_valid_i,
+    input  ctr_rsp_t                       ctr_trk_rsp_i,
+    // pad engine
+    output logic                           trk_pad_valid_o,
+    output pad_req_t                       trk_pad_req_o,
+    input  logic                           pad_trk_ready_i,
+    input  logic                           pad_trk_valid_i,
+    input  pad_rsp_t                       pad_trk_rsp_i,
+    // MAC engine
+    output logic                           trk_mac_open_valid_o,
+    output chk_slot_t                      trk_mac_open_slot_o,
+    output logic                           trk_mac_mask_valid_o,
+    output mac_chk_req_t                   trk_mac_mask_o,
+    input  logic                           mac_trk_mask_ready_i,
+    output logic                           trk_mac_tag_valid_o,
+    output chk_slot_t                      trk_mac_tag_slot_o,
+    output tag_t                           trk_mac_tag_o,
+    input  logic                           mac_trk_result_valid_i,
+    input  chk_slot_t                      mac_trk_result_slot_i,
+    input  logic                           mac_trk_result_match_i,
+    output logic                           trk_mac_gen_valid_o,
+    output mac_gen_beat_t                  trk_mac_gen_beat_o,
+    input  logic                           mac_trk_gen_ready_i,
+    input  logic                           mac_trk_gen_valid_i,
+    input  mac_gen_rsp_t                   mac_trk_gen_rsp_i,
+    // metadata cache, tag client
+    output logic                           trk_cache_req_valid_o,
+    output meta_req_t                      trk_cache_req_o,
+    input  logic                           cache_trk_req_ready_i,
+    input  logic                           cache_trk_rsp_valid_i,
+    input  meta_rsp_t                      cache_trk_rsp_i,
+    // memory port
+    output logic                           trk_mem_ar_valid_o,
+    output dn_ar_t                         trk_mem_ar_o,
+    input  logic                           mem_trk_ar_ready_i,
+    input  logic                           mem_data_r_valid_i,
+    input  dn_r_t                          mem_data_r_i,
+    output logic                           trk_mem_pass_rready_o,
+    output logic                           trk_mem_aw_valid_o,
+    output dn_aw_t                         trk_mem_aw_o,
+    input  logic                           mem_trk_aw_ready_i,
+    output logic                           trk_mem_w_valid_o,
+    output dn_w_t                          trk_mem_w_o,
+    input  logic                           mem_trk_w_ready_i,
+    input  logic                           mem_trk_b_valid_i,
+    input  dn_b_t                          mem_trk_b_i,
+    // fault events
+    output logic                           trk_ctrl_fault_valid_o,
+    output fault_t                         trk_ctrl_fault_o
+);
+
+  localparam int unsigned SIDE_READ = 0;
+  localparam int unsigned SIDE_WRITE = 1;
+
+  function automatic logic is_read_slot(chk_slot_t slot);
+    return slot < CHK_SLOT_W'(CHK_SLOT_WRITE_BASE);
+  endfunction
+
+  // Check slot of write tracker w, 32 + w
+  function automatic chk_slot_t write_chk_slot(logic [WRITE_SLOT_W-1:0] slot);
+    return {2'b10, slot};
+  endfunction
+
+  // Intake
+
+  logic rd_alloc_valid;
+  logic [READ_SLOT_W-1:0] rd_alloc_slot;
+  trk_req_t rd_alloc_req;
+  trk_dep_t rd_alloc_dep;
+  logic rd_alloc_pred_valid;
+  logic [READ_SLOT_W-1:0] rd_alloc_pred_slot;
+  logic wr_alloc_valid;
+  logic [WRITE_SLOT_W-1:0] wr_alloc_slot;
+  trk_req_t wr_alloc_req;
+  trk_dep_t wr_alloc_dep;
+  logic [MAX_READ_TRACKERS-1:0] rd_free;
+  line_addr_t [MAX_READ_TRACKERS-1:0] rd_active_line;
+  logic [MAX_READ_TRACKERS-1:0] rd_pending;
+  logic [MAX_READ_TRACKERS-1:0] rd_release;
+  logic [NUM_WRITE_TRACKERS-1:0] wr_free;
+  line_addr_t [NUM_WRITE_TRACKERS-1:0] wr_active_line;
+  logic [NUM_WRITE_TRACKERS-1:0] wr_pending;
+  logic [NUM_WRITE_TRACKERS-1:0] wr_done;
+  logic rd_done_valid;
+  logic [READ_SLOT_W-1:0] rd_done_slot;
+  logic [S_ID_W-1:0] rd_done_id;
+  logic rd_idle;
+
+  bm_trk_intake #(
+      .NUM_READ_TRACKERS(NUM_READ_TRACKERS)
+  ) u_intake (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .s_axi_awvalid_i      (s_axi_awvalid_i),
+      .s_axi_awready_o      (s_axi_awready_o),
+      .s_axi_awid_i         (s_axi_awid_i),
+      .s_axi_awaddr_i       (s_axi_awaddr_i),
+      .s_axi_awlen_i        (s_axi_awlen_i),
+      .s_axi_awsize_i       (s_axi_awsize_i),
+      .s_axi_awburst_i      (s_axi_awburst_i),
+      .s_axi_awlock_i       (s_axi_awlock_i),
+      .s_axi_awcache_i      (s_axi_awcache_i),
+      .s_axi_awprot_i       (s_axi_awprot_i),
+      .s_axi_awqos_i        (s_axi_awqos_i),
+      .s_axi_arvalid_i      (s_axi_arvalid_i),
+      .s_axi_arready_o      (s_axi_arready_o),
+      .s_axi_arid_i         (s_axi_arid_i),
+      .s_axi_araddr_i       (s_axi_araddr_i),
+      .s_axi_arlen_i        (s_axi_arlen_i),
+      .s_axi_arsize_i       (s_axi_arsize_i),
+      .s_axi_arburst_i      (s_axi_arburst_i),
+      .s_axi_arlock_i       (s_axi_arlock_i),
+      .s_axi_arcache_i      (s_axi_arcache_i),
+      .s_axi_arprot_i       (s_axi_arprot_i),
+      .s_axi_arqos_i        (s_axi_arqos_i),
+      .cfg_i                (cfg_i),
+      .ctrl_trk_accept_i    (ctrl_trk_accept_i),
+      .rd_free_i            (rd_free),
+      .rd_active_line_i     (rd_active_line),
+      .rd_pending_i         (rd_pending),
+      .wr_free_i            (wr_free),
+      .wr_active_line_i     (wr_active_line),
+      .wr_pending_i         (wr_pending),
+      .rd_release_i         (rd_release),
+      .wr_done_i            (wr_done),
+      .rd_done_valid_i      (rd_done_valid),
+      .rd_done_slot_i       (rd_done_slot),
+      .rd_done_id_i         (rd_done_id),
+      .rd_alloc_valid_o     (rd_alloc_valid),
+      .rd_alloc_slot_o      (rd_alloc_slot),
+      .rd_alloc_req_o       (rd_alloc_req),
+      .rd_alloc_dep_o       (rd_alloc_dep),
+      .rd_alloc_pred_valid_o(rd_alloc_pred_valid),
+      .rd_alloc_pred_slot_o (rd_alloc_pred_slot),
+      .wr_alloc_valid_o     (wr_alloc_valid),
+      .wr_alloc_slot_o      (wr_alloc_slot),
+      .wr_alloc_req_o       (wr_alloc_req),
+      .wr_alloc_dep_o       (wr_alloc_dep)
+  );
+
+  // Service requests of both sides
+
+  logic [1:0] ctr_valid;
+  ctr_req_t ctr_req[2];
+  logic [1:0] ctr_ready;
+  logic [1:0] pad_valid;
+  pad_req_t pad_req[2];
+  logic [1:0] pad_ready;
+  logic [1:0] mask_valid;
+  mac_chk_req_t mask_req[2];
+  logic [1:0] mask_ready;
+  logic [1:0] cache_valid;
+  meta_req_t cache_req[2];
+  logic [1:0] cache_ready;
+  logic [1:0] open_valid;
+  chk_slot_t open_slot[2];
+  logic wr_open_ready;
+  logic [1:0] tag_valid;
+  chk_slot_t tag_slot[2];
+  tag_t tag_value[2];
+  logic rd_ar_valid;
+  dn_ar_t rd_ar;
+  logic wr_ar_valid;
+  dn_ar_t wr_ar;
+
+  // Read side
+
+  bm_trk_read #(
+      .NUM_READ_TRACKERS(NUM_READ_TRACKERS)
+  ) u_read (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cfg_i(cfg_i),
+      .rd_alloc_valid_i(rd_alloc_valid),
+      .rd_alloc_slot_i(rd_alloc_slot),
+      .rd_alloc_req_i(rd_alloc_req),
+      .rd_alloc_dep_i(rd_alloc_dep),
+      .rd_alloc_pred_valid_i(rd_alloc_pred_valid),
+      .rd_alloc_pred_slot_i(rd_alloc_pred_slot),
+      .rd_free_o(rd_free),
+      .rd_active_line_o(rd_active_line),
+      .rd_pending_o(rd_pending),
+      .rd_release_o(rd_release),
+      .wr_done_i(wr_done),
+      .rd_done_valid_o(rd_done_valid),
+      .rd_done_slot_o(rd_done_slot),
+      .rd_done_id_o(rd_done_id),
+      .rd_idle_o(rd_idle),
+      .rd_ctr_valid_o(ctr_valid[SIDE_READ]),
+      .rd_ctr_req_o(ctr_req[SIDE_READ]),
+      .rd_ctr_ready_i(ctr_ready[SIDE_READ]),
+      .ctr_rd_valid_i(ctr_trk_valid_i && is_read_slot(ctr_trk_rsp_i.slot)),
+      .ctr_rd_rsp_i(ctr_trk_rsp_i),
+      .rd_pad_valid_o(pad_valid[SIDE_READ]),
+      .rd_pad_req_o(pad_req[SIDE_READ]),
+      .rd_pad_ready_i(pad_ready[SIDE_READ]),
+      .pad_rd_valid_i(pad_trk_valid_i && is_read_slot(pad_trk_rsp_i.dest.slot)),
+      .pad_rd_rsp_i(pad_trk_rsp_i),
+      .rd_mac_open_valid_o(open_valid[SIDE_READ]),
+      .rd_mac_open_slot_o(open_slot[SIDE_READ]),
+      .rd_mac_mask_valid_o(mask_valid[SIDE_READ]),
+      .rd_mac_mask_o(mask_req[SIDE_READ]),
+      .rd_mac_mask_ready_i(mask_ready[SIDE_READ]),
+      .rd_mac_tag_valid_o(tag_valid[SIDE_READ]),
+      .rd_mac_tag_slot_o(tag_slot[SIDE_READ]),
+      .rd_mac_tag_o(tag_value[SIDE_READ]),
+      .mac_rd_result_valid_i(mac_trk_result_valid_i && is_read_slot(mac_trk_result_slot_i)),
+      .mac_rd_result_slot_i(mac_trk_result_slot_i),
+      .mac_rd_result_match_i(mac_trk_result_match_i),
+      .rd_cache_req_valid_o(cache_valid[SIDE_READ]),
+      .rd_cache_req_o(cache_req[SIDE_READ]),
+      .rd_cache_req_ready_i(cache_ready[SIDE_READ]),
+      .cache_rd_rsp_valid_i(cache_trk_rsp_valid_i && is_read_slot(
+          chk_slot_t'(cache_trk_rsp_i.tag)
+      )),
+      .cache_rd_rsp_i(cache_trk_rsp_i),
+      .rd_mem_ar_valid_o(rd_ar_valid),
+      .rd_mem_ar_o(rd_ar),
+      .mem_rd_ar_ready_i(mem_trk_ar_ready_i),
+      .mem_data_r_valid_i(mem_data_r_valid_i),
+      .mem_data_r_i(mem_data_r_i),
+      .trk_mem_pass_rready_o(trk_mem_pass_rready_o),
+      .s_axi_rvalid_o(s_axi_rvalid_o),
+      .s_axi_rready_i(s_axi_rready_i),
+      .s_axi_rid_o(s_axi_rid_o),
+      .s_axi_rdata_o(s_axi_rdata_o),
+      .s_axi_rresp_o(s_axi_rresp_o),
+      .s_axi_rlast_o(s_axi_rlast_o)
+  );
+
+  // Write side
+
+  bm_trk_write u_write (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cfg_i(cfg_i),
+      .s_axi_wvalid_i(s_axi_wvalid_i),
+      .s_axi_wready_o(s_axi_wready_o),
+      .s_axi_wdata_i(s_axi_wdata_i),
+      .s_axi_wstrb_i(s_axi_wstrb_i),
+      .s_axi_wlast_i(s_axi_wlast_i),
+      .s_axi_bvalid_o(s_axi_bvalid_o),
+      .s_axi_bready_i(s_axi_bready_i),
+      .s_axi_bid_o(s_axi_bid_o),
+      .s_axi_bresp_o(s_axi_bresp_o),
+      .wr_alloc_valid_i(wr_alloc_valid),
+      .wr_alloc_slot_i(wr_alloc_slot),
+      .wr_alloc_req_i(wr_alloc_req),
+      .wr_alloc_dep_i(wr_alloc_dep),
+      .wr_free_o(wr_free),
+      .wr_active_line_o(wr_active_line),
+      .wr_pending_o(wr_pending),
+      .wr_done_o(wr_done),
+      .rd_release_i(rd_release),
+      .wr_ctr_valid_o(ctr_valid[SIDE_WRITE]),
+      .wr_ctr_req_o(ctr_req[SIDE_WRITE]),
+      .ctr_wr_ready_i(ctr_ready[SIDE_WRITE]),
+      .ctr_wr_valid_i(ctr_trk_valid_i && !is_read_slot(ctr_trk_rsp_i.slot)),
+      .ctr_wr_rsp_i(ctr_trk_rsp_i),
+      .wr_pad_valid_o(pad_valid[SIDE_WRITE]),
+      .wr_pad_req_o(pad_req[SIDE_WRITE]),
+      .pad_wr_ready_i(pad_ready[SIDE_WRITE]),
+      .pad_wr_valid_i(pad_trk_valid_i && !is_read_slot(pad_trk_rsp_i.dest.slot)),
+      .pad_wr_rsp_i(pad_trk_rsp_i),
+      .wr_mac_open_valid_o(open_valid[SIDE_WRITE]),
+      .wr_mac_open_slot_o(open_slot[SIDE_WRITE]),
+      .mac_wr_open_ready_i(wr_open_ready),
+      .wr_mac_mask_valid_o(mask_valid[SIDE_WRITE]),
+      .wr_mac_mask_o(mask_req[SIDE_WRITE]),
+      .mac_wr_mask_ready_i(mask_ready[SIDE_WRITE]),
+      .wr_mac_tag_valid_o(tag_valid[SIDE_WRITE]),
+      .wr_mac_tag_slot_o(tag_slot[SIDE_WRITE]),
+      .wr_mac_tag_o(tag_value[SIDE_WRITE]),
+      .mac_wr_result_valid_i(mac_trk_result_valid_i && !is_read_slot(mac_trk_result_slot_i)),
+      .mac_wr_result_slot_i(mac_trk_result_slot_i),
+      .mac_wr_result_match_i(mac_trk_result_match_i),
+      .wr_mac_gen_valid_o(trk_mac_gen_valid_o),
+      .wr_mac_gen_beat_o(trk_mac_gen_beat_o),
+      .mac_wr_gen_ready_i(mac_trk_gen_ready_i),
+      .mac_wr_gen_valid_i(mac_trk_gen_valid_i),
+      .mac_wr_gen_rsp_i(mac_trk_gen_rsp_i),
+      .wr_cache_req_valid_o(cache_valid[SIDE_WRITE]),
+      .wr_cache_req_o(cache_req[SIDE_WRITE]),
+      .cache_wr_req_ready_i(cache_ready[SIDE_WRITE]),
+      .cache_wr_rsp_valid_i(cache_trk_rsp_valid_i && !is_read_slot(
+          chk_slot_t'(cache_trk_rsp_i.tag)
+      )),
+      .cache_wr_rsp_i(cache_trk_rsp_i),
+      .wr_mem_ar_valid_o(wr_ar_valid),
+      .wr_mem_ar_o(wr_ar),
+      .mem_wr_ar_ready_i(mem_trk_ar_ready_i && !rd_ar_valid),
+      .mem_data_r_valid_i(mem_data_r_valid_i),
+      .mem_data_r_i(mem_data_r_i),
+      .trk_mem_aw_valid_o(trk_mem_aw_valid_o),
+      .trk_mem_aw_o(trk_mem_aw_o),
+      .mem_trk_aw_ready_i(mem_trk_aw_ready_i),
+      .trk_mem_w_valid_o(trk_mem_w_valid_o),
+      .trk_mem_w_o(trk_mem_w_o),
+      .mem_trk_w_ready_i(mem_trk_w_ready_i),
+      .mem_trk_b_valid_i(mem_trk_b_valid_i),
+      .mem_trk_b_i(mem_trk_b_i)
+  );
+
+  // Counter manager, pad engine, tag masks and the cache take turns between the sides
+
+  logic [1:0] ctr_grant;
+  logic ctr_grant_index;
+  logic ctr_grant_valid;
+  logic [1:0] pad_grant;
+  logic pad_grant_index;
+  logic pad_grant_valid;
+  logic [1:0] mask_grant;
+  logic mask_grant_index;
+  logic mask_grant_valid;
+  logic [1:0] cache_grant;
+  logic cache_grant_index;
+  logic cache_grant_valid;
+
+  bm_rr_arb #(
+      .NUM_REQS(2)
+  ) u_ctr_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ctr_valid),
+      .advance_i    (ctr_trk_ready_i),
+      .grant_o      (ctr_grant),
+      .grant_index_o(ctr_grant_index),
+      .grant_valid_o(ctr_grant_valid)
+  );
+
+  assign trk_ctr_valid_o = ctr_grant_valid;
+  assign trk_ctr_req_o   = ctr_req[ctr_grant_index];
+  assign ctr_ready       = ctr_grant & {2{ctr_trk_ready_i}};
+
+  bm_rr_arb #(
+      .NUM_REQS(2)
+  ) u_pad_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (pad_valid),
+      .advance_i    (pad_trk_ready_i),
+      .grant_o      (pad_grant),
+      .grant_index_o(pad_grant_index),
+      .grant_valid_o(pad_grant_valid)
+  );
+
+  assign trk_pad_valid_o = pad_grant_valid;
+  assign trk_pad_req_o   = pad_req[pad_grant_index];
+  assign pad_ready       = pad_grant & {2{pad_trk_ready_i}};
+
+  bm_rr_arb #(
+      .NUM_REQS(2)
+  ) u_mask_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (mask_valid),
+      .advance_i    (mac_trk_mask_ready_i),
+      .grant_o      (mask_grant),
+      .grant_index_o(mask_grant_index),
+      .grant_valid_o(mask_grant_valid)
+  );
+
+  assign trk_mac_mask_valid_o = mask_grant_valid;
+  assign trk_mac_mask_o = mask_req[mask_grant_index];
+  assign mask_ready = mask_grant & {2{mac_trk_mask_ready_i}};
+
+  bm_rr_arb #(
+      .NUM_REQS(2)
+  ) u_cache_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (cache_valid),
+      .advance_i    (cache_trk_req_ready_i),
+      .grant_o      (cache_grant),
+      .grant_index_o(cache_grant_index),
+      .grant_valid_o(cache_grant_valid)
+  );
+
+  assign trk_cache_req_valid_o = cache_grant_valid;
+  assign trk_cache_req_o = cache_req[cache_grant_index];
+  assign cache_ready = cache_grant & {2{cache_trk_req_ready_i}};
+
+  // A read opens its check one cycle after its AR, before any beat can arrive, so the read
+  // side opens first and the write side waits for a free cycle.
+  assign trk_mac_open_valid_o = |open_valid;
+  assign trk_mac_open_slot_o = open_valid[SIDE_READ] ? open_slot[SIDE_READ] : open_slot[SIDE_WRITE];
+  assign wr_open_ready = !open_valid[SIDE_READ];
+
+  // Each side hands on a stored tag exactly one cycle after the cache answered it, and the cache
+  // answers one request a cycle, so the two never collide.
+  assign trk_mac_tag_valid_o = |tag_valid;
+  assign trk_mac_tag_slot_o = tag_valid[SIDE_READ] ? tag_slot[SIDE_READ] : tag_slot[SIDE_WRITE];
+  assign trk_mac_tag_o = tag_valid[SIDE_READ] ? tag_value[SIDE_READ] : tag_value[SIDE_WRITE];
+
+  // Data reads: the read side's fast path first, then old-line reads of partial writes
+  assign trk_mem_ar_valid_o = rd_ar_valid || wr_ar_valid;
+  assign trk_mem_ar_o = rd_ar_valid ? rd_ar : wr_ar;
+
+  // Fault events. The upstream ID and class of every slot are kept from its allocation, and the
+  // line address comes from the side that owns the slot. A tag mismatch wins over a data error
+  // in the same cycle, and the other event is dropped, which control would count as lost anyway.
+
+  logic [NUM_CHK_SLOTS-1:0][S_ID_W-1:0] slot_id_q;
+  logic [NUM_CHK_SLOTS-1:0] slot_protected_q;
+  logic tag_fault;
+  logic read_fault;
+  logic write_fault;
+  chk_slot_t fault_slot;
+  line_addr_t fault_line;
+  fault_type_e fault_type;
+  logic fault_valid_q;
+  fault_t fault_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rd_alloc_valid) begin
+      slot_id_q[chk_slot_t'(rd_alloc_slot)] <= rd_alloc_req.id;
+    end
+    if (wr_alloc_valid) begin
+      slot_id_q[write_chk_slot(wr_alloc_slot)] <= wr_alloc_req.id;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_protected_q <= '0;
+    end else if (rd_alloc_valid || wr_alloc_valid) begin
+      if (rd_alloc_valid) begin
+        slot_protected_q[chk_slot_t'(rd_alloc_slot)] <= rd_alloc_req.kind == TRK_PROTECTED;
+      end
+      if (wr_alloc_valid) begin
+        slot_protected_q[write_chk_slot(wr_alloc_slot)] <= wr_alloc_req.kind == TRK_PROTECTED;
+      end
+    end
+  end
+
+  assign tag_fault = mac_trk_result_valid_i && !mac_trk_result_match_i
+      && mac_trk_result_slot_i < chk_slot_t'(CHK_SLOT_REENC_BASE);
+  assign read_fault = mem_data_r_valid_i && mem_data_r_i.last && !mem_data_r_i.pass
+      && mem_data_r_i.resp != AXI_RESP_OKAY;
+  assign write_fault = mem_trk_b_valid_i && mem_trk_b_i.resp != AXI_RESP_OKAY
+      && slot_protected_q[write_chk_slot(mem_trk_b_i.slot)];
+
+  always_comb begin
+    if (tag_fault) begin
+      fault_slot = mac_trk_result_slot_i;
+      fault_type = FAULT_DATA_TAG;
+    end else if (read_fault) begin
+      fault_slot = mem_data_r_i.slot;
+      fault_type = FAULT_DATA_RESP;
+    end else begin
+      fault_slot = write_chk_slot(mem_trk_b_i.slot);
+      fault_type = FAULT_DATA_RESP;
+    end
+    fault_line = is_read_slot(fault_slot) ? rd_active_line[READ_SLOT_W'(fault_slot)]
+        : wr_active_line[WRITE_SLOT_W'(fault_slot)];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_valid_q <= 1'b0;
+    end else if (fault_valid_q || tag_fault || read_fault || write_fault) begin
+      fault_valid_q <= tag_fault || read_fault || write_fault;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_fault || read_fault || write_fault) begin
+      fault_q.fault_type <= fault_type;
+      fault_q.addr <= {fault_line, LINE_OFFSET_W'(0)};
+      fault_q.write <= !is_read_slot(fault_slot);
+      fault_q.id <= slot_id_q[fault_slot];
+      fault_q.level <= '0;
+      fault_q.fatal <= 1'b0;
+    end
+  end
+
+  assign trk_ctrl_fault_valid_o = fault_valid_q;
+  assign trk_ctrl_fault_o = fault_q;
+
+  // A write tracker stays busy until its B has left
+  assign trk_ctrl_idle_o = rd_idle && (&wr_free) && !wr_alloc_valid;
+
+endmodule

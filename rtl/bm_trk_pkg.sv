@@ -1,0 +1,93 @@
+// Request tracker internal types, shared by the intake, the read side and the write side
+package bm_trk_pkg;
+  import bm_pkg::*;
+
+  // Dependency vectors: bit s is read slot s, bit 32 + w is write slot w
+  localparam int unsigned DEP_W = MAX_READ_TRACKERS + NUM_WRITE_TRACKERS;
+  localparam int unsigned DEP_WRITE_BASE = MAX_READ_TRACKERS;
+
+  typedef logic [DEP_W-1:0] trk_dep_t;
+  typedef logic [BEATS_PER_LINE-1:0] beat_mask_t;
+
+  typedef enum logic [1:0] {
+    TRK_PROTECTED = 2'd0,
+    TRK_PASS      = 2'd1,
+    TRK_REFUSED   = 2'd2
+  } trk_kind_e;
+
+  // One accepted AR or AW as the trackers keep it
+  typedef struct packed {
+    logic [S_ID_W-1:0] id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0] len;
+    logic [AXI_SIZE_W-1:0] size;
+    axi_burst_e burst;
+    logic lock;
+    logic [3:0] cache;
+    logic [2:0] prot;
+    logic [3:0] qos;
+    trk_kind_e kind;
+    beat_mask_t beats;
+  } trk_req_t;
+
+  // Bytes covered by the whole burst, up to 256 beats of 16 bytes
+  function automatic logic [12:0] burst_bytes(logic [AXI_LEN_W-1:0] len,
+                                              logic [AXI_SIZE_W-1:0] size);
+    return (13'(len) + 13'd1) << size;
+  endfunction
+
+  // A protected burst is served when every byte it addresses lies in one line. WRAP bursts
+  // that break the AXI rules (length, alignment) are refused as well.
+  function automatic logic burst_in_line(logic [LINE_OFFSET_W-1:0] offset,
+                                         logic [AXI_LEN_W-1:0] len, logic [AXI_SIZE_W-1:0] size,
+                                         logic [1:0] burst);
+    logic [12:0] total;
+    logic [12:0] start;
+    logic [LINE_OFFSET_W-1:0] size_mask;
+    total = burst_bytes(len, size);
+    size_mask = LINE_OFFSET_W'((7'd1 << size) - 7'd1);
+    start = 13'(LINE_OFFSET_W'(offset & ~size_mask));
+    if (size > AXI_SIZE_W'($clog2(AXI_STRB_W))) return 1'b0;
+    case (burst)
+      AXI_BURST_FIXED: return len == '0;
+      AXI_BURST_INCR: return (start + total) <= 13'(LINE_BYTES);
+      AXI_BURST_WRAP:
+      return (len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15)
+          && ((offset & size_mask) == '0) && (total <= 13'(LINE_BYTES));
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Line beats touched by a burst that passed burst_in_line, from its start offset in the line
+  function automatic beat_mask_t burst_beats(logic [LINE_OFFSET_W-1:0] offset,
+                                             logic [AXI_LEN_W-1:0] len, logic [AXI_SIZE_W-1:0] size,
+                                             logic [1:0] burst);
+    logic [12:0] total;
+    logic [LINE_OFFSET_W-1:0] first;
+    logic [LINE_OFFSET_W-1:0] last;
+    logic [LINE_OFFSET_W-1:0] size_mask;
+    beat_mask_t mask;
+    total = burst_bytes(len, size);
+    size_mask = LINE_OFFSET_W'((7'd1 << size) - 7'd1);
+    case (burst)
+      AXI_BURST_WRAP: begin
+        first = offset & ~LINE_OFFSET_W'(total - 13'd1);
+        last  = first + LINE_OFFSET_W'(total - 13'd1);
+      end
+      AXI_BURST_INCR: begin
+        first = offset;
+        last  = (offset & ~size_mask) + LINE_OFFSET_W'(total - 13'd1);
+      end
+      default: begin
+        first = offset;
+        last  = offset | size_mask;
+      end
+    endcase
+    for (int b = 0; b < BEATS_PER_LINE; b++) begin
+      mask[b] = (BEAT_W'(b) >= BEAT_W'(first >> $clog2(AXI_STRB_W))) &&
+          (BEAT_W'(b) <= BEAT_W'(last >> $clog2(AXI_STRB_W)));
+    end
+    return mask;
+  endfunction
+
+endpackage

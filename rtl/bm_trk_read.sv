@@ -1,0 +1,846 @@
+// Read trackers of the request tracker. A protected read fetches its counter and its stored tag
+// once no older write to its line is pending, then asks for the pads of the beats it returns
+// and for its tag mask, while its line comes back from memory into the read buffer. A read
+// becomes ready for the R channel once its outcome is known, and we release the line to
+// younger writes as soon as data, counter and stored tag are all in. Pass-through and refused
+// reads only keep their place in ID order here, and bm_trk_rresp streams every read upstream.
+module bm_trk_read
+  import bm_pkg::*;
+  import bm_trk_pkg::*;
+#(
+    parameter int unsigned NUM_READ_TRACKERS = 32
+) (
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  cfg_t                                  cfg_i,
+    // allocation
+    input  logic                                  rd_alloc_valid_i,
+    input  logic         [       READ_SLOT_W-1:0] rd_alloc_slot_i,
+    input  trk_req_t                              rd_alloc_req_i,
+    input  trk_dep_t                              rd_alloc_dep_i,
+    input  logic                                  rd_alloc_pred_valid_i,
+    input  logic         [       READ_SLOT_W-1:0] rd_alloc_pred_slot_i,
+    // tracker state and events
+    output logic         [ MAX_READ_TRACKERS-1:0] rd_free_o,
+    output line_addr_t   [ MAX_READ_TRACKERS-1:0] rd_active_line_o,
+    output logic         [ MAX_READ_TRACKERS-1:0] rd_pending_o,
+    output logic         [ MAX_READ_TRACKERS-1:0] rd_release_o,
+    input  logic         [NUM_WRITE_TRACKERS-1:0] wr_done_i,
+    output logic                                  rd_done_valid_o,
+    output logic         [       READ_SLOT_W-1:0] rd_done_slot_o,
+    output logic         [            S_ID_W-1:0] rd_done_id_o,
+    output logic                                  rd_idle_o,
+    // counter manager
+    output logic                                  rd_ctr_valid_o,
+    output ctr_req_t                              rd_ctr_req_o,
+    input  logic                                  rd_ctr_ready_i,
+    input  logic                                  ctr_rd_valid_i,
+    input  ctr_rsp_t                              ctr_rd_rsp_i,
+    // pad engine
+    output logic                                  rd_pad_valid_o,
+    output pad_req_t                              rd_pad_req_o,
+    input  logic                                  rd_pad_ready_i,
+    input  logic                                  pad_rd_valid_i,
+    input  pad_rsp_t                              pad_rd_rsp_i,
+    // MAC engine
+    output logic                                  rd_mac_open_valid_o,
+    output chk_slot_t                             rd_mac_open_slot_o,
+    output logic                                  rd_mac_mask_valid_o,
+    output mac_chk_req_t                          rd_mac_mask_o,
+    input  logic                                  rd_mac_mask_ready_i,
+    output logic                                  rd_mac_tag_valid_o,
+    output chk_slot_t                             rd_mac_tag_slot_o,
+    output tag_t                                  rd_mac_tag_o,
+    input  logic                                  mac_rd_result_valid_i,
+    input  chk_slot_t                             mac_rd_result_slot_i,
+    input  logic                                  mac_rd_result_match_i,
+    // metadata cache, tag reads
+    output logic                                  rd_cache_req_valid_o,
+    output meta_req_t                             rd_cache_req_o,
+    input  logic                                  rd_cache_req_ready_i,
+    input  logic                                  cache_rd_rsp_valid_i,
+    input  meta_rsp_t                             cache_rd_rsp_i,
+    // memory port
+    output logic                                  rd_mem_ar_valid_o,
+    output dn_ar_t                                rd_mem_ar_o,
+    input  logic                                  mem_rd_ar_ready_i,
+    input  logic                                  mem_data_r_valid_i,
+    input  dn_r_t                                 mem_data_r_i,
+    output logic                                  trk_mem_pass_rready_o,
+    // upstream R
+    output logic                                  s_axi_rvalid_o,
+    input  logic                                  s_axi_rready_i,
+    output logic         [            S_ID_W-1:0] s_axi_rid_o,
+    output logic         [        AXI_DATA_W-1:0] s_axi_rdata_o,
+    output logic         [                   1:0] s_axi_rresp_o,
+    output logic                                  s_axi_rlast_o
+);
+
+  localparam int unsigned N = NUM_READ_TRACKERS;
+  localparam int unsigned INDEX_W = $clog2(N);
+
+  // Protected data reads always fetch the whole line
+  localparam logic [AXI_LEN_W-1:0] LINE_LEN = AXI_LEN_W'(BEATS_PER_LINE - 1);
+  localparam logic [AXI_SIZE_W-1:0] LINE_SIZE = AXI_SIZE_W'($clog2(AXI_STRB_W));
+  localparam logic [3:0] DATA_CACHE = 4'b0010;
+
+
+  // The beat mask of the request only matters for pads
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic dn_ar_t data_ar(logic [READ_SLOT_W-1:0] slot, trk_req_t req);
+    dn_ar_t ar;
+    ar.slot = CHK_SLOT_W'(slot);
+    ar.id   = req.id;
+    if (req.kind == TRK_PASS) begin
+      ar.pass  = 1'b1;
+      ar.addr  = req.addr;
+      ar.len   = req.len;
+      ar.size  = req.size;
+      ar.burst = req.burst;
+      ar.lock  = req.lock;
+      ar.cache = req.cache;
+      ar.prot  = req.prot;
+      ar.qos   = req.qos;
+    end else begin
+      ar.pass  = 1'b0;
+      ar.addr  = {req.addr[AXI_ADDR_W-1:LINE_OFFSET_W], LINE_OFFSET_W'(0)};
+      ar.len   = LINE_LEN;
+      ar.size  = LINE_SIZE;
+      ar.burst = AXI_BURST_INCR;
+      ar.lock  = 1'b0;
+      ar.cache = DATA_CACHE;
+      ar.prot  = '0;
+      ar.qos   = '0;
+    end
+    return ar;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The region is aligned to its size, so the offset of a line is a mask of its address.
+  function automatic line_addr_t mac_line(line_addr_t line);
+    line_addr_t size_mask;
+    size_mask = ~({LINE_ADDR_W{1'b1}} << (cfg_i.region_log2 - REGION_LOG2_W'(LINE_OFFSET_W)));
+    return cfg_i.mac_base_line + ((line & size_mask) >> $clog2(TAGS_PER_MAC_LINE));
+  endfunction
+
+  // Tracker state
+  logic [N-1:0] valid_q;
+  trk_req_t req_q[N];
+  logic [NUM_WRITE_TRACKERS-1:0] dep_q[N];
+  logic [N-1:0] wait_pred_q;
+  logic [READ_SLOT_W-1:0] pred_slot_q[N];
+  logic [N-1:0] ar_todo_q;
+  logic [N-1:0] ar_sent_q;
+  logic [N-1:0] data_done_q;
+  logic [N-1:0] dn_err_q;
+  axi_resp_e dn_resp_q[N];
+  logic [N-1:0] ctr_todo_q;
+  logic [N-1:0] ctr_wait_q;
+  logic [N-1:0] ctr_done_q;
+  logic [N-1:0] zero_q;
+  logic [N-1:0] ctr_err_q;
+  line_ctr_t ctr_q[N];
+  logic [N-1:0] tag_todo_q;
+  logic [N-1:0] tag_wait_q;
+  logic [N-1:0] tag_done_q;
+  logic [N-1:0] tag_ok_q;
+  logic [N-1:0] tag_err_q;
+  beat_mask_t pad_todo_q[N];
+  beat_mask_t pad_wait_q[N];
+  logic [N-1:0] mask_todo_q;
+  logic [N-1:0] mask_issued_q;
+  logic [N-1:0] mask_sent_q;
+  logic [N-1:0] result_done_q;
+  logic [N-1:0] match_q;
+  logic [N-1:0] released_q;
+  logic [N-1:0] started_q;
+  logic [N-1:0] up_done_q;
+
+  // Per-slot views
+  logic [N-1:0] is_protected;
+  logic [N-1:0] is_refused;
+  logic [N-1:0] dep_clear;
+  logic [N-1:0] pads_quiet;
+  logic [N-1:0] result_owed;
+  logic [N-1:0] release_now;
+  logic [N-1:0] resp_ready;
+  logic [N-1:0] stream_ready;
+  logic [N-1:0] armed;
+  logic [N-1:0] zero_data;
+  axi_resp_e resp_code[N];
+  logic [N-1:0] free_now;
+
+  // Events of this cycle, decoded per slot
+  logic [N-1:0] alloc_hit;
+  logic [N-1:0] ar_hit;
+  logic [N-1:0] data_hit;
+  logic [N-1:0] ctr_take_hit;
+  logic [N-1:0] ctr_rsp_hit;
+  logic [N-1:0] tag_take_hit;
+  logic [N-1:0] tag_rsp_hit;
+  logic [N-1:0] tag_fwd_hit;
+  logic [N-1:0] pad_take_hit;
+  logic [N-1:0] pad_rsp_hit;
+  logic [N-1:0] mask_take_hit;
+  logic [N-1:0] mask_sent_hit;
+  logic [N-1:0] result_hit;
+  logic [N-1:0] start_hit;
+  logic [N-1:0] cancel_hit;
+  logic [N-1:0] done_hit;
+
+  logic start_valid;
+  logic [READ_SLOT_W-1:0] start_slot;
+  logic cancel_valid;
+  logic [READ_SLOT_W-1:0] cancel_slot;
+  logic done_valid;
+  logic [READ_SLOT_W-1:0] done_slot;
+  logic rresp_idle;
+
+  // Data reads
+
+  logic fast_valid;
+  logic fast_taken;
+  logic [N-1:0] ar_req;
+  logic ar_arb_valid;
+  logic [INDEX_W-1:0] ar_index;
+  logic [N-1:0] ar_grant;
+  logic ar_taken;
+
+  // A read without a dependency goes to the memory port in its own handshake cycle. If the
+  // port is busy with an engine read just then, the tracker issues it later like any other.
+  always_comb begin
+    fast_valid = 1'b0;
+    if (rd_alloc_valid_i) begin
+      case (rd_alloc_req_i.kind)
+        TRK_PROTECTED: fast_valid = (rd_alloc_dep_i == '0) && !cfg_i.fail;
+        TRK_PASS: fast_valid = !rd_alloc_pred_valid_i;
+        default: fast_valid = 1'b0;
+      endcase
+    end
+  end
+
+  assign fast_taken = fast_valid && mem_rd_ar_ready_i;
+
+  for (genvar s = 0; s < N; s++) begin : g_ar_req
+    assign ar_req[s] = valid_q[s] && ar_todo_q[s]
+        && (is_protected[s] ? dep_clear[s] && !cfg_i.fail : !wait_pred_q[s]);
+  end
+
+  bm_rr_arb #(
+      .NUM_REQS(N)
+  ) u_ar_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ar_req),
+      .advance_i    (ar_taken),
+      .grant_o      (ar_grant),
+      .grant_index_o(ar_index),
+      .grant_valid_o(ar_arb_valid)
+  );
+
+  assign ar_taken = ar_arb_valid && !fast_valid && mem_rd_ar_ready_i;
+  assign ar_hit = ar_taken ? ar_grant : '0;
+  assign rd_mem_ar_valid_o = fast_valid || ar_arb_valid;
+  assign rd_mem_ar_o = fast_valid ? data_ar(
+      rd_alloc_slot_i, rd_alloc_req_i
+  ) : data_ar(
+      READ_SLOT_W'(ar_index), req_q[ar_index]
+  );
+
+  // Counter lookups
+
+  logic [N-1:0] ctr_req;
+  logic ctr_arb_valid;
+  logic [INDEX_W-1:0] ctr_index;
+  logic [N-1:0] ctr_grant;
+  logic ctr_take;
+  logic ctr_out_valid_q;
+  ctr_req_t ctr_out_q;
+
+  assign ctr_req = valid_q & ctr_todo_q & dep_clear & {N{!cfg_i.fail}};
+
+  bm_rr_arb #(
+      .NUM_REQS(N)
+  ) u_ctr_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ctr_req),
+      .advance_i    (ctr_take),
+      .grant_o      (ctr_grant),
+      .grant_index_o(ctr_index),
+      .grant_valid_o(ctr_arb_valid)
+  );
+
+  assign ctr_take = ctr_arb_valid && (!ctr_out_valid_q || rd_ctr_ready_i);
+  assign ctr_take_hit = ctr_take ? ctr_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctr_out_valid_q <= 1'b0;
+    end else if (!ctr_out_valid_q || rd_ctr_ready_i) begin
+      ctr_out_valid_q <= ctr_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctr_take) begin
+      ctr_out_q.op <= CTR_OP_LOOKUP;
+      ctr_out_q.slot <= CHK_SLOT_W'(ctr_index);
+      ctr_out_q.line_addr <= req_q[ctr_index].addr[AXI_ADDR_W-1:LINE_OFFSET_W];
+    end
+  end
+
+  assign rd_ctr_valid_o = ctr_out_valid_q;
+  assign rd_ctr_req_o   = ctr_out_q;
+
+  for (genvar s = 0; s < N; s++) begin : g_ctr_rsp
+    assign ctr_rsp_hit[s] = ctr_rd_valid_i && (ctr_rd_rsp_i.slot == CHK_SLOT_W'(s)) && ctr_wait_q[s];
+  end
+
+  // Stored-tag reads from the MAC line
+
+  logic [N-1:0] tag_req;
+  logic tag_arb_valid;
+  logic [INDEX_W-1:0] tag_index;
+  logic [N-1:0] tag_grant;
+  logic tag_take;
+  logic cache_out_valid_q;
+  meta_req_t cache_out_q;
+  logic [INDEX_W-1:0] tag_rsp_index;
+  logic tag_fwd_valid_q;
+  chk_slot_t tag_fwd_slot_q;
+  tag_t tag_fwd_q;
+
+  assign tag_req = valid_q & tag_todo_q & dep_clear & {N{!cfg_i.fail}};
+
+  bm_rr_arb #(
+      .NUM_REQS(N)
+  ) u_tag_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (tag_req),
+      .advance_i    (tag_take),
+      .grant_o      (tag_grant),
+      .grant_index_o(tag_index),
+      .grant_valid_o(tag_arb_valid)
+  );
+
+  assign tag_take = tag_arb_valid && (!cache_out_valid_q || rd_cache_req_ready_i);
+  assign tag_take_hit = tag_take ? tag_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cache_out_valid_q <= 1'b0;
+    end else if (!cache_out_valid_q || rd_cache_req_ready_i) begin
+      cache_out_valid_q <= tag_take;
+    end
+  end
+
+  // The tag of line L is half L[0] of word L[2:1] of its MAC line
+  always_ff @(posedge clk_i) begin
+    if (tag_take) begin
+      cache_out_q.op <= META_OP_READ;
+      cache_out_q.cls <= META_CLASS_MAC;
+      cache_out_q.line_addr <= mac_line(req_q[tag_index].addr[AXI_ADDR_W-1:LINE_OFFSET_W]);
+      cache_out_q.word <= req_q[tag_index].addr[LINE_OFFSET_W+2:LINE_OFFSET_W+1];
+      cache_out_q.wmask <= '0;
+      cache_out_q.wdata <= '0;
+      cache_out_q.tag <= META_TAG_W'(tag_index);
+    end
+  end
+
+  assign rd_cache_req_valid_o = cache_out_valid_q;
+  assign rd_cache_req_o = cache_out_q;
+
+  assign tag_rsp_index = cache_rd_rsp_i.tag[INDEX_W-1:0];
+
+  for (genvar s = 0; s < N; s++) begin : g_tag_rsp
+    assign tag_rsp_hit[s] = cache_rd_rsp_valid_i && (cache_rd_rsp_i.tag == META_TAG_W'(s))
+        && tag_wait_q[s];
+    assign tag_fwd_hit[s] = tag_fwd_valid_q && (tag_fwd_slot_q == CHK_SLOT_W'(s));
+  end
+
+  // The stored tag goes to the MAC engine exactly one cycle after the cache answers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_fwd_valid_q <= 1'b0;
+    end else if (tag_fwd_valid_q || (|tag_rsp_hit)) begin
+      tag_fwd_valid_q <= (|tag_rsp_hit) && !cache_rd_rsp_i.err;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((|tag_rsp_hit) && !cache_rd_rsp_i.err) begin
+      tag_fwd_slot_q <= CHK_SLOT_W'(tag_rsp_index);
+      tag_fwd_q <= req_q[tag_rsp_index].addr[LINE_OFFSET_W] ? cache_rd_rsp_i.rdata[2*TAG_W-1:TAG_W]
+                                                             : cache_rd_rsp_i.rdata[TAG_W-1:0];
+    end
+  end
+
+  assign rd_mac_tag_valid_o = tag_fwd_valid_q;
+  assign rd_mac_tag_slot_o = tag_fwd_slot_q;
+  assign rd_mac_tag_o = tag_fwd_q;
+
+  // Check opening, one cycle after allocation
+
+  logic open_valid_q;
+  chk_slot_t open_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_valid_q <= 1'b0;
+    end else if (open_valid_q || rd_alloc_valid_i) begin
+      open_valid_q <= rd_alloc_valid_i && (rd_alloc_req_i.kind == TRK_PROTECTED);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_alloc_valid_i) begin
+      open_slot_q <= CHK_SLOT_W'(rd_alloc_slot_i);
+    end
+  end
+
+  assign rd_mac_open_valid_o = open_valid_q;
+  assign rd_mac_open_slot_o  = open_slot_q;
+
+  // Tag masks
+
+  logic [N-1:0] mask_req;
+  logic mask_arb_valid;
+  logic [INDEX_W-1:0] mask_index;
+  logic [N-1:0] mask_grant;
+  logic mask_take;
+  logic mask_out_valid_q;
+  mac_chk_req_t mask_out_q;
+
+  assign mask_req = valid_q & mask_todo_q & {N{!cfg_i.fail}};
+
+  bm_rr_arb #(
+      .NUM_REQS(N)
+  ) u_mask_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (mask_req),
+      .advance_i    (mask_take),
+      .grant_o      (mask_grant),
+      .grant_index_o(mask_index),
+      .grant_valid_o(mask_arb_valid)
+  );
+
+  assign mask_take = mask_arb_valid && (!mask_out_valid_q || rd_mac_mask_ready_i);
+  assign mask_take_hit = mask_take ? mask_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_out_valid_q <= 1'b0;
+    end else if (!mask_out_valid_q || rd_mac_mask_ready_i) begin
+      mask_out_valid_q <= mask_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mask_take) begin
+      mask_out_q.slot <= CHK_SLOT_W'(mask_index);
+      mask_out_q.line_addr <= req_q[mask_index].addr[AXI_ADDR_W-1:LINE_OFFSET_W];
+      mask_out_q.major <= ctr_q[mask_index].major;
+      mask_out_q.minor <= ctr_q[mask_index].minor;
+    end
+  end
+
+  assign rd_mac_mask_valid_o = mask_out_valid_q;
+  assign rd_mac_mask_o = mask_out_q;
+
+  for (genvar s = 0; s < N; s++) begin : g_mask_sent
+    assign mask_sent_hit[s] = mask_out_valid_q && rd_mac_mask_ready_i
+        && (mask_out_q.slot == CHK_SLOT_W'(s));
+    assign result_hit[s] = mac_rd_result_valid_i && (mac_rd_result_slot_i == CHK_SLOT_W'(s));
+  end
+
+  // Pads, only for the beats the read returns
+
+  logic [N-1:0] pad_req;
+  logic pad_arb_valid;
+  logic [INDEX_W-1:0] pad_index;
+  logic [N-1:0] pad_grant;
+  logic pad_take;
+  logic [BEAT_W-1:0] pad_beat;
+  logic pad_out_valid_q;
+  pad_req_t pad_out_q;
+
+  for (genvar s = 0; s < N; s++) begin : g_pad_req
+    assign pad_req[s] = valid_q[s] && (pad_todo_q[s] != '0) && !cfg_i.fail;
+  end
+
+  bm_rr_arb #(
+      .NUM_REQS(N)
+  ) u_pad_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (pad_req),
+      .advance_i    (pad_take),
+      .grant_o      (pad_grant),
+      .grant_index_o(pad_index),
+      .grant_valid_o(pad_arb_valid)
+  );
+
+  always_comb begin
+    pad_beat = '0;
+    for (int b = BEATS_PER_LINE - 1; b >= 0; b--) begin
+      if (pad_todo_q[pad_index][b]) pad_beat = BEAT_W'(b);
+    end
+  end
+
+  assign pad_take = pad_arb_valid && (!pad_out_valid_q || rd_pad_ready_i);
+  assign pad_take_hit = pad_take ? pad_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pad_out_valid_q <= 1'b0;
+    end else if (!pad_out_valid_q || rd_pad_ready_i) begin
+      pad_out_valid_q <= pad_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pad_take) begin
+      pad_out_q.line_addr <= req_q[pad_index].addr[AXI_ADDR_W-1:LINE_OFFSET_W];
+      pad_out_q.major <= ctr_q[pad_index].major;
+      pad_out_q.minor <= ctr_q[pad_index].minor;
+      pad_out_q.block <= pad_beat;
+      pad_out_q.dest.slot <= CHK_SLOT_W'(pad_index);
+      pad_out_q.dest.beat <= pad_beat;
+      pad_out_q.dest.old_ctr <= 1'b0;
+    end
+  end
+
+  assign rd_pad_valid_o = pad_out_valid_q;
+  assign rd_pad_req_o   = pad_out_q;
+
+  for (genvar s = 0; s < N; s++) begin : g_pad_rsp
+    assign pad_rsp_hit[s] = pad_rd_valid_i && (pad_rd_rsp_i.dest.slot == CHK_SLOT_W'(s));
+  end
+
+  // Events
+
+  for (genvar s = 0; s < N; s++) begin : g_events
+    assign alloc_hit[s] = rd_alloc_valid_i && (rd_alloc_slot_i == READ_SLOT_W'(s));
+    assign data_hit[s] = mem_data_r_valid_i && !mem_data_r_i.pass
+        && (mem_data_r_i.slot == CHK_SLOT_W'(s));
+    assign start_hit[s] = start_valid && (start_slot == READ_SLOT_W'(s));
+    assign cancel_hit[s] = cancel_valid && (cancel_slot == READ_SLOT_W'(s));
+    assign done_hit[s] = done_valid && (done_slot == READ_SLOT_W'(s));
+  end
+
+  // Per-slot conditions
+
+  for (genvar s = 0; s < N; s++) begin : g_view
+    assign is_protected[s] = req_q[s].kind == TRK_PROTECTED;
+    assign is_refused[s] = req_q[s].kind == TRK_REFUSED;
+    assign dep_clear[s] = dep_q[s] == '0;
+    assign pads_quiet[s] = (pad_todo_q[s] == '0) && (pad_wait_q[s] == '0);
+
+    // Once the MAC engine has data, mask and stored tag of a slot, a result is on its way. We
+    // count mask and tag from the moment they leave the tracker, which is earlier than the
+    // engine sees them.
+    assign result_owed[s] = mask_issued_q[s] && tag_done_q[s] && !tag_err_q[s] && data_done_q[s]
+        && !result_done_q[s];
+
+    assign release_now[s] = valid_q[s] && is_protected[s] && !released_q[s]
+        && (cfg_i.fail || (data_done_q[s] && ctr_done_q[s]
+        && (ctr_err_q[s] || zero_q[s] || tag_done_q[s])));
+
+    always_comb begin
+      resp_ready[s] = 1'b0;
+      if (valid_q[s]) begin
+        if (is_refused[s]) begin
+          resp_ready[s] = 1'b1;
+        end else if (is_protected[s]) begin
+          if (cfg_i.fail) begin
+            resp_ready[s] = data_done_q[s] || !ar_sent_q[s];
+          end else begin
+            resp_ready[s] = data_done_q[s] && ctr_done_q[s] && tag_done_q[s] && pads_quiet[s]
+                && !mask_todo_q[s] && !result_owed[s];
+          end
+        end
+      end
+    end
+
+    assign stream_ready[s] = resp_ready[s] && !wait_pred_q[s] && !started_q[s];
+
+    // Ready for the speculative buffer read in the cycle its last beat arrives
+    assign armed[s] = valid_q[s] && is_protected[s] && !cfg_i.fail && !wait_pred_q[s]
+        && !started_q[s] && ctr_done_q[s] && !ctr_err_q[s] && !zero_q[s] && tag_ok_q[s]
+        && mask_sent_q[s] && pads_quiet[s] && !dn_err_q[s] && !data_done_q[s];
+
+    always_comb begin
+      zero_data[s] = 1'b1;
+      resp_code[s] = AXI_RESP_SLVERR;
+      if (is_protected[s] && !cfg_i.fail) begin
+        if (dn_err_q[s]) begin
+          resp_code[s] = dn_resp_q[s];
+        end else if (ctr_err_q[s]) begin
+          resp_code[s] = AXI_RESP_SLVERR;
+        end else if (zero_q[s]) begin
+          resp_code[s] = AXI_RESP_OKAY;
+        end else if (tag_err_q[s]) begin
+          resp_code[s] = AXI_RESP_SLVERR;
+        end else if (match_q[s]) begin
+          resp_code[s] = AXI_RESP_OKAY;
+          zero_data[s] = 1'b0;
+        end
+      end
+    end
+
+    // Free once the read is done upstream and nothing the slot asked for is still on its way
+    assign free_now[s] = valid_q[s] && (up_done_q[s] || done_hit[s])
+        && (!ar_sent_q[s] || data_done_q[s] || (req_q[s].kind == TRK_PASS))
+        && (cfg_i.fail || !ctr_wait_q[s] && !tag_wait_q[s] && (pad_wait_q[s] == '0)
+        && !result_owed[s]);
+  end
+
+  // Tracker registers
+
+  for (genvar s = 0; s < N; s++) begin : g_slot
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[s] <= 1'b0;
+        dep_q[s] <= '0;
+        wait_pred_q[s] <= 1'b0;
+        ar_todo_q[s] <= 1'b0;
+        ar_sent_q[s] <= 1'b0;
+        data_done_q[s] <= 1'b0;
+        dn_err_q[s] <= 1'b0;
+        ctr_todo_q[s] <= 1'b0;
+        ctr_wait_q[s] <= 1'b0;
+        ctr_done_q[s] <= 1'b0;
+        zero_q[s] <= 1'b0;
+        ctr_err_q[s] <= 1'b0;
+        tag_todo_q[s] <= 1'b0;
+        tag_wait_q[s] <= 1'b0;
+        tag_done_q[s] <= 1'b0;
+        tag_ok_q[s] <= 1'b0;
+        tag_err_q[s] <= 1'b0;
+        pad_todo_q[s] <= '0;
+        pad_wait_q[s] <= '0;
+        mask_todo_q[s] <= 1'b0;
+        mask_issued_q[s] <= 1'b0;
+        mask_sent_q[s] <= 1'b0;
+        result_done_q[s] <= 1'b0;
+        match_q[s] <= 1'b0;
+        released_q[s] <= 1'b0;
+        started_q[s] <= 1'b0;
+        up_done_q[s] <= 1'b0;
+      end else if (alloc_hit[s]) begin
+        valid_q[s] <= 1'b1;
+        dep_q[s] <= rd_alloc_dep_i[DEP_WRITE_BASE+:NUM_WRITE_TRACKERS] & ~wr_done_i;
+        wait_pred_q[s] <= rd_alloc_pred_valid_i;
+        ar_todo_q[s] <= (rd_alloc_req_i.kind != TRK_REFUSED) && !fast_taken;
+        ar_sent_q[s] <= fast_taken;
+        data_done_q[s] <= 1'b0;
+        dn_err_q[s] <= 1'b0;
+        ctr_todo_q[s] <= rd_alloc_req_i.kind == TRK_PROTECTED;
+        ctr_wait_q[s] <= 1'b0;
+        ctr_done_q[s] <= 1'b0;
+        zero_q[s] <= 1'b0;
+        ctr_err_q[s] <= 1'b0;
+        tag_todo_q[s] <= rd_alloc_req_i.kind == TRK_PROTECTED;
+        tag_wait_q[s] <= 1'b0;
+        tag_done_q[s] <= 1'b0;
+        tag_ok_q[s] <= 1'b0;
+        tag_err_q[s] <= 1'b0;
+        pad_todo_q[s] <= '0;
+        pad_wait_q[s] <= '0;
+        mask_todo_q[s] <= 1'b0;
+        mask_issued_q[s] <= 1'b0;
+        mask_sent_q[s] <= 1'b0;
+        result_done_q[s] <= 1'b0;
+        match_q[s] <= 1'b0;
+        released_q[s] <= 1'b0;
+        started_q[s] <= 1'b0;
+        up_done_q[s] <= 1'b0;
+      end else if (valid_q[s]) begin
+        if (free_now[s]) valid_q[s] <= 1'b0;
+
+        if (|(dep_q[s] & wr_done_i)) dep_q[s] <= dep_q[s] & ~wr_done_i;
+
+        if (wait_pred_q[s] && done_valid && (done_slot == pred_slot_q[s])) begin
+          wait_pred_q[s] <= 1'b0;
+        end
+
+        if (ar_hit[s]) begin
+          ar_todo_q[s] <= 1'b0;
+          ar_sent_q[s] <= 1'b1;
+        end
+
+        if (data_hit[s]) begin
+          if (mem_data_r_i.last) data_done_q[s] <= 1'b1;
+          if (mem_data_r_i.resp[1] && !dn_err_q[s]) dn_err_q[s] <= 1'b1;
+        end
+
+        if (ctr_take_hit[s]) begin
+          ctr_todo_q[s] <= 1'b0;
+          ctr_wait_q[s] <= 1'b1;
+        end
+
+        if (ctr_rsp_hit[s]) begin
+          ctr_wait_q[s] <= 1'b0;
+          ctr_done_q[s] <= 1'b1;
+          if (ctr_rd_rsp_i.err) begin
+            ctr_err_q[s] <= 1'b1;
+          end else if (ctr_rd_rsp_i.ctr == '0) begin
+            zero_q[s] <= 1'b1;
+          end else begin
+            pad_todo_q[s]  <= req_q[s].beats;
+            mask_todo_q[s] <= 1'b1;
+          end
+        end else if (pad_take_hit[s]) begin
+          pad_todo_q[s] <= pad_todo_q[s] & ~(beat_mask_t'(1) << pad_beat);
+        end
+
+        if (pad_take_hit[s] || pad_rsp_hit[s]) begin
+          pad_wait_q[s] <= (pad_wait_q[s] | (pad_take_hit[s] ? beat_mask_t'(1) << pad_beat : '0))
+              & ~(pad_rsp_hit[s] ? beat_mask_t'(1) << pad_rd_rsp_i.dest.beat : '0);
+        end
+
+        if (tag_take_hit[s]) begin
+          tag_todo_q[s] <= 1'b0;
+          tag_wait_q[s] <= 1'b1;
+        end
+
+        if (tag_rsp_hit[s]) begin
+          tag_wait_q[s] <= 1'b0;
+          tag_done_q[s] <= 1'b1;
+          if (cache_rd_rsp_i.err) tag_err_q[s] <= 1'b1;
+        end
+
+        if (tag_fwd_hit[s]) tag_ok_q[s] <= 1'b1;
+
+        if (mask_take_hit[s]) begin
+          mask_todo_q[s]   <= 1'b0;
+          mask_issued_q[s] <= 1'b1;
+        end
+        if (mask_sent_hit[s]) mask_sent_q[s] <= 1'b1;
+
+        if (result_hit[s] && mask_issued_q[s]) begin
+          result_done_q[s] <= 1'b1;
+          match_q[s] <= mac_rd_result_match_i;
+        end
+
+        if (release_now[s]) released_q[s] <= 1'b1;
+
+        if (start_hit[s]) started_q[s] <= 1'b1;
+        else if (cancel_hit[s]) started_q[s] <= 1'b0;
+
+        if (done_hit[s]) up_done_q[s] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (alloc_hit[s]) begin
+        req_q[s] <= rd_alloc_req_i;
+        pred_slot_q[s] <= rd_alloc_pred_slot_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (data_hit[s] && mem_data_r_i.resp[1] && !dn_err_q[s]) begin
+        dn_resp_q[s] <= mem_data_r_i.resp;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (ctr_rsp_hit[s] && !ctr_rd_rsp_i.err) begin
+        ctr_q[s] <= ctr_rd_rsp_i.ctr;
+      end
+    end
+  end
+
+  // Tracker state for the intake
+
+  for (genvar s = 0; s < MAX_READ_TRACKERS; s++) begin : g_state
+    if (s < N) begin : g_built
+      assign rd_free_o[s] = !valid_q[s];
+      assign rd_active_line_o[s] = req_q[s].addr[AXI_ADDR_W-1:LINE_OFFSET_W];
+      assign rd_pending_o[s] = valid_q[s] && is_protected[s] && !released_q[s];
+      assign rd_release_o[s] = release_now[s];
+    end else begin : g_absent
+      assign rd_free_o[s] = 1'b0;
+      assign rd_active_line_o[s] = '0;
+      assign rd_pending_o[s] = 1'b0;
+      assign rd_release_o[s] = 1'b0;
+    end
+  end
+
+  // R channel
+
+  logic [S_ID_W-1:0] id_of[N];
+  logic [LINE_OFFSET_W-1:0] offset_of[N];
+  logic [AXI_LEN_W-1:0] len_of[N];
+  logic [AXI_SIZE_W-1:0] size_of[N];
+  axi_burst_e burst_of[N];
+
+  for (genvar s = 0; s < N; s++) begin : g_rview
+    assign id_of[s] = req_q[s].id;
+    assign offset_of[s] = req_q[s].addr[LINE_OFFSET_W-1:0];
+    assign len_of[s] = req_q[s].len;
+    assign size_of[s] = req_q[s].size;
+    assign burst_of[s] = req_q[s].burst;
+  end
+
+  bm_trk_rresp #(
+      .NUM_READ_TRACKERS(N)
+  ) u_rresp (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ready_i           (stream_ready),
+      .armed_i           (armed),
+      .zero_i            (zero_data),
+      .resp_i            (resp_code),
+      .result_done_i     (result_done_q),
+      .match_i           (match_q),
+      .id_i              (id_of),
+      .offset_i          (offset_of),
+      .len_i             (len_of),
+      .size_i            (size_of),
+      .burst_i           (burst_of),
+      .mem_data_r_valid_i(mem_data_r_valid_i),
+      .mem_data_r_i      (mem_data_r_i),
+      .pass_rready_o     (trk_mem_pass_rready_o),
+      .pad_valid_i       (pad_rd_valid_i),
+      .pad_rsp_i         (pad_rd_rsp_i),
+      .mac_result_valid_i(mac_rd_result_valid_i),
+      .mac_result_slot_i (mac_rd_result_slot_i),
+      .mac_result_match_i(mac_rd_result_match_i),
+      .start_valid_o     (start_valid),
+      .start_slot_o      (start_slot),
+      .cancel_valid_o    (cancel_valid),
+      .cancel_slot_o     (cancel_slot),
+      .done_valid_o      (done_valid),
+      .done_slot_o       (done_slot),
+      .idle_o            (rresp_idle),
+      .s_axi_rvalid_o    (s_axi_rvalid_o),
+      .s_axi_rready_i    (s_axi_rready_i),
+      .s_axi_rid_o       (s_axi_rid_o),
+      .s_axi_rdata_o     (s_axi_rdata_o),
+      .s_axi_rresp_o     (s_axi_rresp_o),
+      .s_axi_rlast_o     (s_axi_rlast_o)
+  );
+
+  assign rd_done_valid_o = done_valid;
+  assign rd_done_slot_o  = done_slot;
+  always_comb begin
+    rd_done_id_o = '0;
+    for (int s = 0; s < N; s++) begin
+      if (done_slot == READ_SLOT_W'(s)) rd_done_id_o = req_q[s].id;
+    end
+  end
+
+  assign rd_idle_o = (valid_q == '0) && rresp_idle && !rd_alloc_valid_i;
+
+  logic unused_read;
+  assign unused_read = ^{rd_alloc_dep_i[DEP_WRITE_BASE-1:0], cfg_i.protect, cfg_i.region_base,
+                         cfg_i.meta_base, cfg_i.ctr_base_line, cfg_i.tree_base_line,
+                         cfg_i.tree_depth, ctr_rd_rsp_i.old_minor, ctr_rd_rsp_i.overflow,
+                         pad_rd_rsp_i.dest.old_ctr, pad_rd_rsp_i.pad};
+
+endmodule

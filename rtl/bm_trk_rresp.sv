@@ -1,0 +1,434 @@
+// Upstream R channel of the read trackers. One burst at a time streams from the read and pad
+// buffers through a two-stage pipe (buffer read, then ciphertext xor pad into the output
+// register), and pass-through beats go straight from the memory port into the output register
+// in the gaps. A protected read whose last downstream beat arrives while it is armed reads its
+// first beat in that very cycle, before its tag result, and is dropped again if the result does
+// not follow in the next cycle.
+module bm_trk_rresp
+  import bm_pkg::*;
+  import bm_trk_pkg::*;
+#(
+    parameter int unsigned NUM_READ_TRACKERS = 32
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    // tracker view
+    input  logic       [NUM_READ_TRACKERS-1:0] ready_i,
+    input  logic       [NUM_READ_TRACKERS-1:0] armed_i,
+    input  logic       [NUM_READ_TRACKERS-1:0] zero_i,
+    input  axi_resp_e                          resp_i            [NUM_READ_TRACKERS],
+    input  logic       [NUM_READ_TRACKERS-1:0] result_done_i,
+    input  logic       [NUM_READ_TRACKERS-1:0] match_i,
+    input  logic       [           S_ID_W-1:0] id_i              [NUM_READ_TRACKERS],
+    input  logic       [    LINE_OFFSET_W-1:0] offset_i          [NUM_READ_TRACKERS],
+    input  logic       [        AXI_LEN_W-1:0] len_i             [NUM_READ_TRACKERS],
+    input  logic       [       AXI_SIZE_W-1:0] size_i            [NUM_READ_TRACKERS],
+    input  axi_burst_e                         burst_i           [NUM_READ_TRACKERS],
+    // downstream beats, pads and tag results
+    input  logic                               mem_data_r_valid_i,
+    input  dn_r_t                              mem_data_r_i,
+    output logic                               pass_rready_o,
+    input  logic                               pad_valid_i,
+    input  pad_rsp_t                           pad_rsp_i,
+    input  logic                               mac_result_valid_i,
+    input  chk_slot_t                          mac_result_slot_i,
+    input  logic                               mac_result_match_i,
+    // burst events
+    output logic                               start_valid_o,
+    output logic       [      READ_SLOT_W-1:0] start_slot_o,
+    output logic                               cancel_valid_o,
+    output logic       [      READ_SLOT_W-1:0] cancel_slot_o,
+    output logic                               done_valid_o,
+    output logic       [      READ_SLOT_W-1:0] done_slot_o,
+    output logic                               idle_o,
+    // upstream R
+    output logic                               s_axi_rvalid_o,
+    input  logic                               s_axi_rready_i,
+    output logic       [           S_ID_W-1:0] s_axi_rid_o,
+    output logic       [       AXI_DATA_W-1:0] s_axi_rdata_o,
+    output logic       [                  1:0] s_axi_rresp_o,
+    output logic                               s_axi_rlast_o
+);
+
+  localparam int unsigned N = NUM_READ_TRACKERS;
+  localparam int unsigned INDEX_W = $clog2(N);
+  localparam int unsigned BUF_DEPTH = N * BEATS_PER_LINE;
+  localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
+  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS_PER_LINE - 1);
+
+  typedef struct packed {
+    logic [S_ID_W-1:0] id;
+    logic [AXI_DATA_W-1:0] data;
+    axi_resp_e resp;
+    logic last;
+  } rbeat_t;
+
+  function automatic logic [LINE_OFFSET_W-1:0] next_offset(
+      logic [LINE_OFFSET_W-1:0] offset, logic [AXI_SIZE_W-1:0] size, axi_burst_e burst,
+      logic [LINE_OFFSET_W-1:0] wrap_mask);
+    logic [LINE_OFFSET_W-1:0] step;
+    logic [LINE_OFFSET_W-1:0] aligned;
+    step = LINE_OFFSET_W'(7'd1 << size);
+    aligned = offset & ~(step - 1'b1);
+    case (burst)
+      AXI_BURST_INCR: return aligned + step;
+      AXI_BURST_WRAP: return (offset & ~wrap_mask) | ((offset + step) & wrap_mask);
+      default: return offset;
+    endcase
+  endfunction
+
+  function automatic logic [LINE_OFFSET_W-1:0] wrap_mask_of(logic [AXI_LEN_W-1:0] len,
+                                                            logic [AXI_SIZE_W-1:0] size);
+    return LINE_OFFSET_W'(burst_bytes(len, size) - 13'd1);
+  endfunction
+
+  // Read and pad buffers, one line per tracker
+
+  logic buf_read;
+  logic [BUF_ADDR_W-1:0] buf_read_addr;
+  logic [AXI_DATA_W-1:0] data_rdata;
+  logic [AXI_DATA_W-1:0] pad_rdata;
+  logic data_write;
+  logic pad_write;
+
+  assign data_write = mem_data_r_valid_i && !mem_data_r_i.pass;
+  assign pad_write  = pad_valid_i;
+
+  bm_ram_1r1w #(
+      .DEPTH(BUF_DEPTH),
+      .WIDTH(AXI_DATA_W)
+  ) u_data_buf (
+      .clk_i         (clk_i),
+      .read_enable_i (buf_read),
+      .read_addr_i   (buf_read_addr),
+      .rdata_o       (data_rdata),
+      .write_enable_i(data_write),
+      .write_addr_i  ({mem_data_r_i.slot[INDEX_W-1:0], mem_data_r_i.beat}),
+      .wdata_i       (mem_data_r_i.data)
+  );
+
+  bm_ram_1r1w #(
+      .DEPTH(BUF_DEPTH),
+      .WIDTH(AXI_DATA_W)
+  ) u_pad_buf (
+      .clk_i         (clk_i),
+      .read_enable_i (buf_read),
+      .read_addr_i   (buf_read_addr),
+      .rdata_o       (pad_rdata),
+      .write_enable_i(pad_write),
+      .write_addr_i  ({pad_rsp_i.dest.slot[INDEX_W-1:0], pad_rsp_i.dest.beat}),
+      .wdata_i       (pad_rsp_i.pad)
+  );
+
+  // Output register with a skid entry behind it
+
+  logic   out_valid_q;
+  rbeat_t out_q;
+  logic   skid_valid_q;
+  rbeat_t skid_q;
+  logic   out_in_ready;
+  logic   out_in_valid;
+  rbeat_t out_in;
+  logic   out_fire;
+
+  assign out_in_ready = !skid_valid_q;
+  assign out_fire = out_valid_q && s_axi_rready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else begin
+      if (!out_valid_q || out_fire) begin
+        out_valid_q <= skid_valid_q || out_in_valid;
+      end
+      if (skid_valid_q) begin
+        if (out_fire) skid_valid_q <= 1'b0;
+      end else if (out_in_valid && out_valid_q && !out_fire) begin
+        skid_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (skid_valid_q && out_fire) begin
+      out_q <= skid_q;
+    end else if (!skid_valid_q && out_in_valid && (!out_valid_q || out_fire)) begin
+      out_q <= out_in;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!skid_valid_q && out_in_valid && out_valid_q && !out_fire) begin
+      skid_q <= out_in;
+    end
+  end
+
+  assign s_axi_rvalid_o = out_valid_q;
+  assign s_axi_rid_o = out_q.id;
+  assign s_axi_rdata_o = out_q.data;
+  assign s_axi_rresp_o = out_q.resp;
+  assign s_axi_rlast_o = out_q.last;
+
+  // Stage 1: buffer words in, beat out
+
+  logic s1_valid_q;
+  logic [READ_SLOT_W-1:0] s1_slot_q;
+  logic [S_ID_W-1:0] s1_id_q;
+  logic s1_zero_q;
+  axi_resp_e s1_resp_q;
+  logic s1_last_q;
+  logic s1_spec_q;
+  logic s1_bypass_q;
+  logic [AXI_DATA_W-1:0] bypass_q;
+  logic s1_live;
+  logic s1_spec_ok;
+  logic s1_spec_match;
+  logic s1_cancel;
+  logic s1_commit;
+  logic s1_take;
+  logic [AXI_DATA_W-1:0] s1_cipher;
+  logic s1_zero;
+  axi_resp_e s1_resp;
+
+  assign s1_live = mac_result_valid_i && (mac_result_slot_i == CHK_SLOT_W'(s1_slot_q));
+  assign s1_spec_ok = s1_live || result_done_i[s1_slot_q[INDEX_W-1:0]];
+  assign s1_spec_match = s1_live ? mac_result_match_i : match_i[s1_slot_q[INDEX_W-1:0]];
+  assign s1_cancel = s1_valid_q && s1_spec_q && !s1_spec_ok;
+  assign s1_commit = s1_valid_q && !s1_cancel && out_in_ready;
+
+  // S1 can take the next beat when it is empty or its beat leaves in this cycle
+  assign s1_take = !s1_valid_q || s1_commit || s1_cancel;
+
+  assign s1_cipher = s1_bypass_q ? bypass_q : data_rdata;
+  assign s1_zero = s1_spec_q ? !s1_spec_match : s1_zero_q;
+  assign s1_resp = s1_spec_q ? (s1_spec_match ? AXI_RESP_OKAY : AXI_RESP_SLVERR) : s1_resp_q;
+
+  // Stream of the current burst
+
+  logic stream_active_q;
+  logic [READ_SLOT_W-1:0] stream_slot_q;
+  logic [S_ID_W-1:0] stream_id_q;
+  logic [AXI_LEN_W-1:0] stream_count_q;
+  logic [AXI_LEN_W-1:0] stream_len_q;
+  logic [LINE_OFFSET_W-1:0] stream_offset_q;
+  logic [AXI_SIZE_W-1:0] stream_size_q;
+  axi_burst_e stream_burst_q;
+  logic [LINE_OFFSET_W-1:0] stream_wrap_mask_q;
+  logic stream_zero_q;
+  axi_resp_e stream_resp_q;
+  logic stream_spec_q;
+
+  logic pass_active_q;
+  logic pass_fire;
+
+  logic spec_slot_armed;
+  logic spec_go;
+  logic normal_valid;
+  logic [INDEX_W-1:0] normal_index;
+  logic [N-1:0] normal_grant;
+  logic normal_go;
+  logic first_go;
+  logic [INDEX_W-1:0] first_index;
+  logic next_go;
+  logic next_zero;
+  axi_resp_e next_resp;
+  logic issue;
+  logic issue_zero;
+  axi_resp_e issue_resp;
+  logic issue_last;
+  logic [BEAT_W-1:0] issue_beat;
+  logic [READ_SLOT_W-1:0] issue_slot;
+  logic [S_ID_W-1:0] issue_id;
+
+  // The spec read starts in the cycle of the last downstream beat. Beat 3 is written to the
+  // buffer in that same cycle, so a burst that starts on beat 3 takes it from a bypass register.
+  assign spec_slot_armed = armed_i[mem_data_r_i.slot[INDEX_W-1:0]];
+  assign spec_go = !stream_active_q && !pass_active_q && s1_take && mem_data_r_valid_i
+      && !mem_data_r_i.pass && mem_data_r_i.last && (mem_data_r_i.resp == AXI_RESP_OKAY)
+      && (mem_data_r_i.slot < CHK_SLOT_W'(N)) && spec_slot_armed;
+
+  bm_rr_arb #(
+      .NUM_REQS(N)
+  ) u_burst_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ready_i),
+      .advance_i    (normal_go),
+      .grant_o      (normal_grant),
+      .grant_index_o(normal_index),
+      .grant_valid_o(normal_valid)
+  );
+
+  assign normal_go = !stream_active_q && !pass_active_q && s1_take && !spec_go && normal_valid
+      && !pass_fire;
+  assign first_go = spec_go || normal_go;
+  assign first_index = spec_go ? mem_data_r_i.slot[INDEX_W-1:0] : normal_index;
+
+  // A spec burst continues only once its first beat has its result
+  assign next_go = stream_active_q && s1_take
+      && (!stream_spec_q || s1_commit && (stream_count_q != stream_len_q + 1'b1));
+  assign next_zero = stream_spec_q ? !s1_spec_match : stream_zero_q;
+  assign next_resp = stream_spec_q ? (s1_spec_match ? AXI_RESP_OKAY : AXI_RESP_SLVERR)
+                                   : stream_resp_q;
+
+  assign issue = first_go || next_go;
+
+  always_comb begin
+    if (first_go) begin
+      issue_slot = READ_SLOT_W'(first_index);
+      issue_id   = id_i[first_index];
+      issue_beat = offset_i[first_index][LINE_OFFSET_W-1-:BEAT_W];
+      issue_zero = spec_go ? 1'b0 : zero_i[first_index];
+      issue_resp = spec_go ? AXI_RESP_OKAY : resp_i[first_index];
+      issue_last = len_i[first_index] == '0;
+    end else begin
+      issue_slot = stream_slot_q;
+      issue_id   = stream_id_q;
+      issue_beat = stream_offset_q[LINE_OFFSET_W-1-:BEAT_W];
+      issue_zero = next_zero;
+      issue_resp = next_resp;
+      issue_last = stream_count_q == stream_len_q;
+    end
+  end
+
+  assign buf_read = issue && !issue_zero;
+  assign buf_read_addr = {issue_slot[INDEX_W-1:0], issue_beat};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_active_q <= 1'b0;
+      stream_spec_q   <= 1'b0;
+    end else if (first_go) begin
+      stream_active_q <= spec_go || (len_i[first_index] != '0);
+      stream_spec_q   <= spec_go;
+    end else if (stream_active_q) begin
+      if (s1_cancel && stream_spec_q) begin
+        stream_active_q <= 1'b0;
+        stream_spec_q   <= 1'b0;
+      end else if (stream_spec_q && s1_commit) begin
+        stream_spec_q   <= 1'b0;
+        stream_active_q <= next_go && !issue_last;
+      end else if (next_go && issue_last) begin
+        stream_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // The spec burst counts its first beat as issued, so the count runs one ahead until commit
+  always_ff @(posedge clk_i) begin
+    if (first_go) begin
+      stream_slot_q <= READ_SLOT_W'(first_index);
+      stream_id_q <= id_i[first_index];
+      stream_count_q <= AXI_LEN_W'(1);
+      stream_len_q <= len_i[first_index];
+      stream_offset_q <= next_offset(
+          offset_i[first_index],
+          size_i[first_index],
+          burst_i[first_index],
+          wrap_mask_of(
+              len_i[first_index], size_i[first_index])
+      );
+      stream_size_q <= size_i[first_index];
+      stream_burst_q <= burst_i[first_index];
+      stream_wrap_mask_q <= wrap_mask_of(len_i[first_index], size_i[first_index]);
+      stream_zero_q <= issue_zero;
+      stream_resp_q <= issue_resp;
+    end else if (next_go) begin
+      stream_count_q <= stream_count_q + 1'b1;
+      stream_offset_q <= next_offset(
+          stream_offset_q, stream_size_q, stream_burst_q, stream_wrap_mask_q
+      );
+      stream_zero_q <= next_zero;
+      stream_resp_q <= next_resp;
+    end else if (stream_spec_q && s1_commit) begin
+      stream_zero_q <= next_zero;
+      stream_resp_q <= next_resp;
+    end
+  end
+
+  // Stage 1 registers
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (s1_take) begin
+      s1_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_take && issue) begin
+      s1_slot_q <= issue_slot;
+      s1_id_q <= issue_id;
+      s1_zero_q <= issue_zero;
+      s1_resp_q <= issue_resp;
+      s1_last_q <= issue_last;
+      s1_spec_q <= spec_go;
+      s1_bypass_q <= spec_go && (issue_beat == LAST_BEAT);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (spec_go && (issue_beat == LAST_BEAT)) begin
+      bypass_q <= mem_data_r_i.data;
+    end
+  end
+
+  // Pass-through beats take the output when no buffered burst runs or waits
+
+  assign pass_rready_o = out_in_ready
+      && (pass_active_q || !stream_active_q && !s1_valid_q && !normal_valid);
+  assign pass_fire = mem_data_r_valid_i && mem_data_r_i.pass;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_active_q <= 1'b0;
+    end else if (pass_fire) begin
+      pass_active_q <= !mem_data_r_i.last;
+    end
+  end
+
+  always_comb begin
+    out_in_valid = s1_commit || pass_fire;
+    if (pass_fire) begin
+      out_in.id   = id_i[mem_data_r_i.slot[INDEX_W-1:0]];
+      out_in.data = mem_data_r_i.data;
+      out_in.resp = mem_data_r_i.resp;
+      out_in.last = mem_data_r_i.last;
+    end else begin
+      out_in.id   = s1_id_q;
+      out_in.data = s1_zero ? '0 : s1_cipher ^ pad_rdata;
+      out_in.resp = s1_resp;
+      out_in.last = s1_last_q;
+    end
+  end
+
+  // Burst events
+
+  assign start_valid_o  = first_go;
+  assign start_slot_o   = READ_SLOT_W'(first_index);
+  assign cancel_valid_o = s1_cancel;
+  assign cancel_slot_o  = s1_slot_q;
+
+  always_comb begin
+    done_valid_o = 1'b0;
+    done_slot_o  = issue_slot;
+    if (pass_fire && mem_data_r_i.last) begin
+      done_valid_o = 1'b1;
+      done_slot_o  = READ_SLOT_W'(mem_data_r_i.slot);
+    end else if (s1_commit && s1_spec_q && s1_last_q) begin
+      done_valid_o = 1'b1;
+      done_slot_o  = s1_slot_q;
+    end else if (issue && issue_last && !(first_go && spec_go)) begin
+      done_valid_o = 1'b1;
+    end
+  end
+
+  assign idle_o = !stream_active_q && !pass_active_q && !s1_valid_q && !out_valid_q
+      && !skid_valid_q;
+
+  logic unused_rresp;
+  assign unused_rresp = ^{normal_grant, pad_rsp_i.dest.old_ctr, mem_data_r_i.slot[CHK_SLOT_W-1]};
+
+endmodule
