@@ -45,8 +45,7 @@ module bm_ctrl
     input  fault_t                      src_ctrl_fault_i          [NUM_FAULT_SRCS],
     input  logic   [               1:0] trk_ctrl_decrypted_lines_i,
     input  logic   [               1:0] src_ctrl_validated_lines_i,
-    input  logic   [ NUM_BUSY_SRCS-1:0] unit_ctrl_busy_i,
-    output logic                        ctrl_fail_o
+    input  logic   [ NUM_BUSY_SRCS-1:0] unit_ctrl_busy_i
 );
 
   logic active_q;
@@ -159,8 +158,7 @@ module bm_ctrl
       .ctrl_mac_key_o           (ctrl_mac_key_o),
       .ctrl_zeroize_o           (ctrl_zeroize_o),
       .pad_ctrl_key_ready_i     (pad_ctrl_key_ready_i),
-      .mac_ctrl_key_ready_i     (mac_ctrl_key_ready_i),
-      .ctrl_fail_o              (ctrl_fail_o)
+      .mac_ctrl_key_ready_i     (mac_ctrl_key_ready_i)
   );
 
 endmodule

@@ -47,8 +47,7 @@ module bm_ctrl_mode
     output aes_key_t ctrl_mac_key_o,
     output logic     ctrl_zeroize_o,
     input  logic     pad_ctrl_key_ready_i,
-    input  logic     mac_ctrl_key_ready_i,
-    output logic     ctrl_fail_o
+    input  logic     mac_ctrl_key_ready_i
 );
 
   localparam int unsigned WIDE_ADDR_W = AXI_ADDR_W + 1;
@@ -424,7 +423,6 @@ module bm_ctrl_mode
   assign ctrl_trk_accept_o = active_i && !mode_changing;
   assign ctrl_flush_o = leave_flush || fail_flush;
   assign ctrl_zeroize_o = leave_flush || mode_state_q == MODE_FAIL_SETTLE;
-  assign ctrl_fail_o = fail_q;
 
   assign ctrl_pad_key_load_o = key_state_q == KEY_LOAD;
   assign ctrl_mac_key_load_o = key_state_q == KEY_LOAD;

@@ -31,7 +31,7 @@ bind bm_ctrl bm_ctrl_checker u_ctrl_checker (
     .mode_changing         (mode_changing),
     .keys_ready            (keys_ready),
     .fail_i                (fail_i),
-    .ctrl_fail_o           (ctrl_fail_o),
+    .ctrl_fail_o           (u_mode.fail_q),
     .src_ctrl_fault_valid_i(src_ctrl_fault_valid_i),
     .fail_input            (mode_regs_fail_input),
     .count_enable          (mode_regs_count_enable),

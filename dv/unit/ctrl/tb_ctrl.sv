@@ -49,9 +49,10 @@ module tb_ctrl;
       .src_ctrl_fault_i          (bus.fault),
       .trk_ctrl_decrypted_lines_i(bus.decrypted_lines),
       .src_ctrl_validated_lines_i(bus.validated_lines),
-      .unit_ctrl_busy_i          (bus.busy),
-      .ctrl_fail_o               (bus.fail_out)
+      .unit_ctrl_busy_i          (bus.busy)
   );
+
+  assign bus.fail_out = dut.u_mode.fail_q;
 
   // Counters are set close to a carry of their low word by force, because counting there
   // would take tens of millions of cycles
