@@ -1,0 +1,404 @@
+// AXI4 slave model of the DRAM behind m_axi
+
+class bm_tb_mem_read;
+  bit [7:0] id;
+  bit [39:0] addr;
+  bit [7:0] len;
+  bit [2:0] size;
+  bit [1:0] burst;
+  bit lock;
+  bit [3:0] cache;
+  bit [2:0] prot;
+  bit [3:0] qos;
+  bit [1:0] resp;
+  longint offer;
+  longint accepted;
+  longint ready_at;
+  longint last = -1;
+  int beat;
+  bit started;
+  bit [127:0] beats[$];
+  bm_tb_req owner;
+endclass
+
+class bm_tb_mem_write;
+  bit [7:0] id;
+  bit [39:0] addr;
+  bit [7:0] len;
+  bit [2:0] size;
+  bit [1:0] burst;
+  bit [1:0] resp;
+  bit [3:0] cache;
+  bit [2:0] prot;
+  bit [3:0] qos;
+  bit lock;
+  longint accepted;
+  longint ready_at;
+  bit [127:0] data[$];
+  bit [15:0] strb[$];
+  bm_tb_req owner;
+endclass
+
+class bm_tb_memory;
+  virtual bm_tb_axi_if vif;
+  bm_tb_scoreboard sb;
+
+  line_data_t store[line_t];
+  line_data_t history[line_t][$];
+  bit [1:0] read_inject[line_t];
+  bit [1:0] write_inject[line_t];
+
+  // Latency from AR handshake to the first R beat and from the last W beat to B is drawn
+  // uniformly from latency_min..latency_max, 110 cycles on average by default.
+  int unsigned latency_min = 80;
+  int unsigned latency_max = 140;
+  int unsigned engine_write_extra = 0;
+  int unsigned ready_percent = 100;
+  int unsigned valid_percent = 100;
+
+  bm_tb_mem_read reads[$];
+  bm_tb_mem_read r_cur;
+  bm_tb_mem_write aw_q[$];
+  bm_tb_mem_write b_q[$];
+  bm_tb_mem_write b_cur;
+  bit [127:0] early_data[$];
+  bit [15:0] early_strb[$];
+  bit early_last[$];
+  bm_tb_mem_read engine_reads[$];
+
+  bit eng_rd_busy[bit [7:0]];
+  bit eng_wr_busy[bit [7:0]];
+  int unsigned meta_wr_out[line_t];
+  int unsigned writebacks[line_t];
+  longint writeback_cycle[line_t];
+
+  longint cycle;
+  bit ar_seen;
+  longint ar_offer;
+  bit ar_fire;
+  bit aw_fire;
+  bit w_fire;
+  bit r_fire;
+  bit b_fire;
+  int unsigned reads_total;
+  int unsigned writes_total;
+  int unsigned errors;
+
+  function new(virtual bm_tb_axi_if bus);
+    vif = bus;
+  endfunction
+
+  function void fail(string msg);
+    errors++;
+    $error("[mem %0d] %s", cycle, msg);
+  endfunction
+
+  function line_data_t peek(line_t line);
+    return store.exists(line) ? store[line] : '0;
+  endfunction
+
+  function void poke(line_t line, line_data_t data);
+    store[line] = data;
+  endfunction
+
+  // Tamper commands
+  function void flip(line_t line, bit [8:0] bit_index);
+    line_data_t d = peek(line);
+    d[bit_index] = ~d[bit_index];
+    store[line]  = d;
+  endfunction
+
+  function void splice(line_t target, line_t source);
+    store[target] = peek(source);
+  endfunction
+
+  // Put back bytes first..first+count-1 as they were age writes ago
+  function bit replay(line_t line, int unsigned age, int unsigned first = 0,
+                      int unsigned count = 64);
+    line_data_t d, old;
+    if (!history.exists(line) || history[line].size() < age) return 0;
+    old = history[line][history[line].size()-age];
+    d   = peek(line);
+    for (int k = first; k < first + count; k++) d[8*k+:8] = old[8*k+:8];
+    store[line] = d;
+    return 1;
+  endfunction
+
+  function void reset();
+    reads.delete();
+    aw_q.delete();
+    b_q.delete();
+    early_data.delete();
+    early_strb.delete();
+    early_last.delete();
+    r_cur = null;
+    b_cur = null;
+    eng_rd_busy.delete();
+    eng_wr_busy.delete();
+    meta_wr_out.delete();
+    ar_seen = 0;
+    vif.arready = 0;
+    vif.awready = 0;
+    vif.wready = 0;
+    vif.rvalid = 0;
+    vif.bvalid = 0;
+    vif.rid = 0;
+    vif.rdata = 0;
+    vif.rresp = 0;
+    vif.rlast = 0;
+    vif.bid = 0;
+    vif.bresp = 0;
+  endfunction
+
+  function int unsigned draw_latency();
+    return $urandom_range(latency_max, latency_min);
+  endfunction
+
+  function bit draw(int unsigned percent);
+    return percent >= 100 || $urandom_range(99) < percent;
+  endfunction
+
+  // Handshakes of the coming edge, sampled mid-cycle. Responses are taken before the upstream
+  // monitor runs and requests after it, so that a same-cycle path through the engine is seen in order.
+  function void sample_responses(longint now);
+    cycle  = now;
+    r_fire = vif.rvalid && vif.rready;
+    b_fire = vif.bvalid && vif.bready;
+    if (r_fire) finish_beat();
+    if (b_fire) finish_write();
+  endfunction
+
+  function void sample_requests(longint now);
+    cycle = now;
+    if (vif.arvalid && !ar_seen) begin
+      ar_seen  = 1;
+      ar_offer = now;
+    end
+    ar_fire = vif.arvalid && vif.arready;
+    aw_fire = vif.awvalid && vif.awready;
+    w_fire  = vif.wvalid && vif.wready;
+    if (ar_fire) accept_ar();
+    if (aw_fire) accept_aw();
+    if (w_fire) accept_w();
+  endfunction
+
+  function void accept_ar();
+    bm_tb_mem_read r = new();
+    r.id = vif.arid;
+    r.addr = vif.araddr;
+    r.len = vif.arlen;
+    r.size = vif.arsize;
+    r.burst = vif.arburst;
+    r.lock = vif.arlock;
+    r.cache = vif.arcache;
+    r.prot = vif.arprot;
+    r.qos = vif.arqos;
+    r.offer = ar_offer;
+    r.accepted = cycle;
+    r.ready_at = cycle + longint'(draw_latency());
+    ar_seen = 0;
+    if (read_inject.exists(line_of(r.addr))) begin
+      r.resp = read_inject[line_of(r.addr)];
+      read_inject.delete(line_of(r.addr));
+    end
+    if (r.id[7]) begin
+      if (eng_rd_busy.exists(r.id))
+        fail($sformatf("engine read ID %h reused while outstanding", r.id));
+      eng_rd_busy[r.id] = 1;
+      engine_reads.push_back(r);
+      if (engine_reads.size() > 512) void'(engine_reads.pop_front());
+    end
+    reads_total++;
+    reads.push_back(r);
+    if (sb != null) sb.dn_read(r);
+  endfunction
+
+  function void accept_aw();
+    bm_tb_mem_write w = new();
+    w.id = vif.awid;
+    w.addr = vif.awaddr;
+    w.len = vif.awlen;
+    w.size = vif.awsize;
+    w.burst = vif.awburst;
+    w.lock = vif.awlock;
+    w.cache = vif.awcache;
+    w.prot = vif.awprot;
+    w.qos = vif.awqos;
+    w.accepted = cycle;
+    if (w.id[7]) begin
+      if (eng_wr_busy.exists(w.id))
+        fail($sformatf("engine write ID %h reused while outstanding", w.id));
+      eng_wr_busy[w.id] = 1;
+      if (meta_wr_out.exists(line_of(w.addr)) && meta_wr_out[line_of(w.addr)] > 0)
+        fail($sformatf("second engine write to line %h while one is outstanding", line_of(w.addr)));
+      meta_wr_out[line_of(w.addr)]++;
+    end
+    aw_q.push_back(w);
+    // Beats that came ahead of their AW
+    while (early_data.size() > 0 && aw_q.size() > 0) begin
+      take_beat(early_data.pop_front(), early_strb.pop_front(), early_last.pop_front());
+    end
+  endfunction
+
+  function void accept_w();
+    if (aw_q.size() == 0) begin
+      early_data.push_back(vif.wdata);
+      early_strb.push_back(vif.wstrb);
+      early_last.push_back(vif.wlast);
+    end else take_beat(vif.wdata, vif.wstrb, vif.wlast);
+  endfunction
+
+  function void take_beat(bit [127:0] data, bit [15:0] strb, bit last);
+    bm_tb_mem_write w = aw_q[0];
+    w.data.push_back(data);
+    w.strb.push_back(strb);
+    if (last != (w.data.size() == int'(w.len) + 1))
+      fail($sformatf(
+           "WLAST %0d on beat %0d of a %0d-beat write to %h",
+           last,
+           w.data.size() - 1,
+           w.len + 1,
+           w.addr
+           ));
+    if (last || w.data.size() == int'(w.len) + 1) begin
+      void'(aw_q.pop_front());
+      w.ready_at = cycle + longint'(draw_latency()) + (w.id[7] ? longint'(engine_write_extra) : 0);
+      if (write_inject.exists(line_of(w.addr))) begin
+        w.resp = write_inject[line_of(w.addr)];
+        write_inject.delete(line_of(w.addr));
+      end
+      writes_total++;
+      b_q.push_back(w);
+      if (sb != null) sb.dn_write(w);
+    end
+  endfunction
+
+  function void finish_beat();
+    r_cur.beat++;
+    if (r_cur.beat > int'(r_cur.len)) begin
+      r_cur.last = cycle;
+      if (r_cur.id[7]) eng_rd_busy.delete(r_cur.id);
+      foreach (reads[i])
+      if (reads[i] == r_cur) begin
+        reads.delete(i);
+        break;
+      end
+      if (sb != null) sb.dn_read_done(r_cur);
+      r_cur = null;
+    end
+  endfunction
+
+  function void finish_write();
+    line_t line = line_of(b_cur.addr);
+    if (b_cur.id[7]) begin
+      eng_wr_busy.delete(b_cur.id);
+      if (meta_wr_out.exists(line) && meta_wr_out[line] > 0) meta_wr_out[line]--;
+      writebacks[line] = writebacks.exists(line) ? writebacks[line] + 1 : 1;
+      writeback_cycle[line] = cycle;
+    end
+    if (sb != null) sb.dn_write_done(b_cur);
+    b_cur = null;
+  endfunction
+
+  function void apply_write(bm_tb_mem_write w);
+    bit touched[line_t];
+    for (int b = 0; b <= w.len; b++)
+    touched[line_of(beat_addr(w.addr, w.size, w.len, w.burst, b))] = 1;
+    foreach (touched[line]) begin
+      history[line].push_back(peek(line));
+      if (history[line].size() > 4) void'(history[line].pop_front());
+    end
+    for (int b = 0; b <= w.len; b++) begin
+      bit [39:0] a = beat_addr(w.addr, w.size, w.len, w.burst, b);
+      line_data_t d = peek(line_of(a));
+      for (int k = 0; k < 16; k++) if (w.strb[b][k]) d[128*a[5:4]+8*k+:8] = w.data[b][8*k+:8];
+      store[line_of(a)] = d;
+    end
+  endfunction
+
+  // Oldest ready entry whose ID has nothing older pending
+  function int pick_read();
+    bit seen[bit [7:0]];
+    foreach (reads[i]) begin
+      if (!seen.exists(reads[i].id) && reads[i].ready_at <= cycle) return i;
+      seen[reads[i].id] = 1;
+    end
+    return -1;
+  endfunction
+
+  function int pick_write();
+    bit seen[bit [7:0]];
+    foreach (b_q[i]) begin
+      if (!seen.exists(b_q[i].id) && b_q[i].ready_at <= cycle) return i;
+      seen[b_q[i].id] = 1;
+    end
+    return -1;
+  endfunction
+
+  function void start_read(bm_tb_mem_read r);
+    r.started = 1;
+    for (int b = 0; b <= r.len; b++) begin
+      bit [39:0] a = beat_addr(r.addr, r.size, r.len, r.burst, b);
+      r.beats.push_back(peek(line_of(a)) [128*a[5:4]+:128]);
+    end
+  endfunction
+
+  // Outputs for the next cycle, driven just after the edge
+  function void drive();
+    vif.arready = draw(ready_percent);
+    vif.awready = draw(ready_percent);
+    vif.wready  = draw(ready_percent);
+
+    if (!(vif.rvalid && !r_fire)) begin
+      vif.rvalid = 0;
+      if (r_cur == null) begin
+        int i = pick_read();
+        if (i >= 0) begin
+          r_cur = reads[i];
+          start_read(r_cur);
+        end
+      end
+      if (r_cur != null && draw(valid_percent)) begin
+        vif.rvalid = 1;
+        vif.rid = r_cur.id;
+        vif.rdata = r_cur.beats[r_cur.beat];
+        vif.rresp = r_cur.resp;
+        vif.rlast = r_cur.beat == int'(r_cur.len);
+      end
+    end
+
+    if (!(vif.bvalid && !b_fire)) begin
+      vif.bvalid = 0;
+      if (b_cur == null) begin
+        int i = pick_write();
+        if (i >= 0 && draw(valid_percent)) begin
+          b_cur = b_q[i];
+          b_q.delete(i);
+          if (b_cur.resp == RESP_OKAY) apply_write(b_cur);
+        end
+      end
+      if (b_cur != null) begin
+        vif.bvalid = 1;
+        vif.bid = b_cur.id;
+        vif.bresp = b_cur.resp;
+      end
+    end
+  endfunction
+
+  // An engine read of this line overlapping cycles first..last
+  function bit engine_read_between(line_t line, longint first, longint last);
+    foreach (engine_reads[i]) begin
+      bm_tb_mem_read r = engine_reads[i];
+      if (line_of(r.addr) == line && r.offer <= last && (r.last < 0 || r.last >= first)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit idle();
+    return reads.size() == 0 && aw_q.size() == 0 && b_q.size() == 0 && b_cur == null && r_cur == null;
+  endfunction
+
+  function bit engine_busy();
+    return eng_rd_busy.size() > 0 || eng_wr_busy.size() > 0;
+  endfunction
+endclass

@@ -1,0 +1,837 @@
+// Directed and random tests of the top level, selected by +TEST=<name>
+
+int unsigned pad_requests;
+
+class bm_tb_tests;
+  bm_tb_env env;
+  bm_tb_cfg cfg;
+  bm_tb_shape shape;
+  int unsigned id_range = 63;
+
+  function new(bm_tb_env environment);
+    env   = environment;
+    cfg   = env.cfg;
+    shape = new();
+  endfunction
+
+  // Building blocks
+
+  function bit [5:0] any_id();
+    return 6'($urandom_range(id_range));
+  endfunction
+
+  function line_t pass_line(int unsigned index);
+    return line_of(40'h00_2000_0000) + 34'(index);
+  endfunction
+
+  // Lines in groups of up to four neighbours, so that MAC lines carry several tags, spread over pages
+  function void footprint(ref line_t lines[$], input int pages, input int per_page,
+                          input int stride = 1, input int first_page = 0);
+    int group = per_page < 4 ? per_page : 4;
+    lines.delete();
+    for (int p = 0; p < pages; p++)
+    for (int j = 0; j < per_page; j++)
+    lines.push_back(
+        cfg.region_line(
+        64 * (first_page + p * stride) + (j / group) * (64 * group / per_page) + j % group));
+  endfunction
+
+  function bm_tb_txn write_line(line_t line, bit [5:0] id);
+    bm_tb_txn t = new(1, id, {line, 6'b0});
+    t.fill();
+    return t;
+  endfunction
+
+  function bm_tb_txn read_line(line_t line, bit [5:0] id);
+    bm_tb_txn t = new(0, id, {line, 6'b0});
+    return t;
+  endfunction
+
+  function bm_tb_txn shaped(bit write, line_t line, int unsigned strobe_percent = 100);
+    bm_tb_txn t = new(write, any_id());
+    if (shape.randomize() == 0) $error("shape randomization failed");
+    shape.apply(t, line);
+    t.lock  = $urandom_range(19) == 0;
+    t.cache = 4'($urandom_range(15));
+    t.prot  = 3'($urandom_range(7));
+    t.qos   = 4'($urandom_range(15));
+    if (write) t.fill(strobe_percent);
+    return t;
+  endfunction
+
+  task send(bm_tb_txn t, int unsigned depth = 16);
+    env.wait_room(depth);
+    env.master.send(t);
+  endtask
+
+  task random_traffic(int n, line_t lines[$], int write_percent = 50, int unsigned depth = 16,
+                      int max_gap = 3);
+    for (int i = 0; i < n; i++) begin
+      bm_tb_txn t;
+      bit write = $urandom_range(99) < write_percent;
+      t = shaped(write, lines[$urandom_range(lines.size()-1)], $urandom_range(1) != 0 ? 100 : 70);
+      t.gap = $urandom_range(max_gap);
+      send(t, depth);
+    end
+  endtask
+
+  task write_all(line_t lines[$], int unsigned depth = 16);
+    foreach (lines[i]) send(write_line(lines[i], any_id()), depth);
+    env.wait_idle();
+  endtask
+
+  task read_all(line_t lines[$], int unsigned depth = 16);
+    foreach (lines[i]) send(read_line(lines[i], any_id()), depth);
+    env.wait_idle();
+  endtask
+
+  // Full writes to many MAC lines until this one has been written back count more times
+  task evict_mac_line(line_t mac, int unsigned count, int first_page);
+    int unsigned start = env.mem.writebacks.exists(mac) ? env.mem.writebacks[mac] : 0;
+    int page = first_page;
+    int rounds = 0;
+    while ((env.mem.writebacks.exists(
+        mac
+    ) ? env.mem.writebacks[mac] : 0) < start + count && rounds < 8) begin
+      for (int i = 0; i < 512; i++)
+      send(write_line(cfg.region_line(64 * page + 8 * (i % 8) + 64 * 64 * (i / 8)), any_id()));
+      page++;
+      env.wait_idle();
+      env.wait_memory_quiet();
+      rounds++;
+    end
+    env.check((env.mem.writebacks.exists(mac) ? env.mem.writebacks[mac] : 0) >= start + count,
+              "eviction", $sformatf("MAC line %h written back", mac));
+  endtask
+
+  task latency_report(string name, int limit, int unsigned minimum_hits);
+    int p50 = env.sb.percentile(env.sb.latency_hit, 50);
+    int p99 = env.sb.percentile(env.sb.latency_hit, 99);
+    int worst = env.sb.percentile(env.sb.latency_hit, 100);
+    $display(
+        "%s: %0d reads with counter hit, added latency p50 %0d p99 %0d max %0d cycles; %0d reads with a metadata fetch (p99 %0d)",
+        name, env.sb.latency_hit.size(), p50, p99, worst, env.sb.latency_miss.size(),
+        env.sb.percentile(env.sb.latency_miss, 99));
+    env.check(env.sb.latency_hit.size() >= minimum_hits, {name, " sample"}, $sformatf(
+              "%0d of at least %0d reads measured with a counter hit",
+              env.sb.latency_hit.size(),
+              minimum_hits
+              ));
+    env.check(p99 >= 0 && p99 <= limit, {name, " p99"}, $sformatf(
+              "%0d cycles, target at most %0d", p99, limit));
+  endtask
+
+  // Tests
+
+  task smoke();
+    bit [31:0] id;
+    line_t plain_line = pass_line(3);
+    line_t prot_line = cfg.region_line(5);
+
+    env.apb.read_ok(REG_ID, id);
+    env.check(id == ID_VALUE, "ID register", $sformatf("%h", id));
+    send(write_line(plain_line, 1));
+    send(write_line(prot_line, 3));
+    env.wait_idle();
+    send(read_line(plain_line, 2));
+    send(read_line(prot_line, 3));
+    env.wait_idle();
+
+    // Refused enable, then an enable that raises the interrupt
+    env.configure();
+    env.refused_enable();
+    env.apb.write_ok(REG_IRQ_ENABLE, 32'h8);
+    env.load_keys();
+    env.sb.key_enc = env.keys.enc;
+    env.sb.key_mac = env.keys.mac;
+    env.sb.engine_allowed = 1;
+    env.apb.write_ok(REG_CTRL, 32'h0);
+    env.sb.request_mode(MODE_PROTECTED, env.cycle);
+    env.wait_mode(2'd1);
+    env.wait_cycles(2);
+    env.check(env.keys.vif.irq == 1, "interrupt", "raised by MODE_DONE");
+    env.take_event(3, "MODE_DONE");
+    env.wait_cycles(2);
+    env.check(env.keys.vif.irq == 0, "interrupt", "cleared with EVENTS");
+    env.apb.write_ok(REG_IRQ_ENABLE, 32'h0);
+    send(write_line(prot_line, 4));
+    send(read_line(prot_line, 5));
+    env.wait_idle();
+    send(read_line(prot_line, 6));
+    env.wait_idle();
+    env.check(env.sb.seed_checks == 1, "ciphertext", "one protected line written under a new seed");
+    env.check(env.sb.data_checks == 16, "read back", $sformatf(
+              "%0d of 16 beats compared", env.sb.data_checks));
+  endtask
+
+  task bursts();
+    line_t lines[$];
+    env.protect();
+    footprint(lines, 2, 8);
+
+    // Every WRAP and narrow size once, read back whole
+    for (int size = 0; size <= 4; size++)
+      for (int beats = 2; beats <= 16; beats *= 2) begin
+        bm_tb_txn t;
+        if ((beats << size) > 64) continue;
+        t = new(
+            1,
+            any_id(),
+            {lines[0], 6'b0} + 40'($urandom_range(
+                63
+            ) & ~((1 << size) - 1)),
+            8'(beats - 1),
+            3'(size),
+            BURST_WRAP
+        );
+        t.fill();
+        send(t);
+        send(read_line(lines[0], any_id()));
+        t = new(
+            0,
+            any_id(),
+            {lines[1], 6'b0} + 40'($urandom_range(
+                63
+            ) & ~((1 << size) - 1)),
+            8'(beats - 1),
+            3'(size),
+            BURST_WRAP
+        );
+        send(t);
+      end
+    for (int size = 0; size < 4; size++)
+      for (int offset = 0; offset < 64; offset += 1 << size) begin
+        bm_tb_txn t = new(1, any_id(), {lines[2+size], 6'b0} + 40'(offset), 0, 3'(size));
+        t.fill();
+        send(t);
+        t = new(0, any_id(), {lines[8+size], 6'b0} + 40'(offset), 0, 3'(size));
+        send(t);
+      end
+    for (int size = 0; size < 4; size++) send(read_line(lines[2+size], any_id()));
+    env.wait_idle();
+
+    // Random shapes and strobes
+    random_traffic(600, lines, 50);
+    read_all(lines);
+  endtask
+
+  task passthrough();
+    line_t plain_lines[$];
+    line_t prot_lines[$];
+    line_t meta[$];
+    for (int i = 0; i < 24; i++) plain_lines.push_back(pass_line(i * 5));
+    footprint(prot_lines, 2, 8);
+    for (int i = 0; i < 8; i++) meta.push_back(line_of(cfg.meta_base) + 34'(i));
+
+    // Pass-through beside protected traffic
+    env.protect();
+    random_traffic(300, plain_lines, 50);
+    random_traffic(200, prot_lines, 50);
+    read_all(plain_lines);
+    env.wait_idle();
+
+    // Bypass shows the ciphertext and the metadata as they are in memory
+    env.disable_protection();
+    read_all(prot_lines);
+    read_all(meta);
+    random_traffic(200, prot_lines, 50);
+    random_traffic(100, meta, 50);
+    random_traffic(100, plain_lines, 50);
+    env.wait_idle();
+
+    // A new session starts from zero
+    env.load_keys();
+    env.enable_protection();
+    read_all(prot_lines);
+    random_traffic(200, prot_lines, 50);
+    read_all(prot_lines);
+  endtask
+
+  task burst_errors();
+    line_t prot_lines[$];
+    line_t plain_lines[$];
+    line_t meta[$];
+    int unsigned count_before;
+    env.protect();
+    footprint(prot_lines, 2, 8);
+    for (int i = 0; i < 8; i++) plain_lines.push_back(pass_line(i));
+    meta.push_back(line_of(cfg.meta_base));
+    meta.push_back(cfg.mac_line(prot_lines[0]));
+    meta.push_back(cfg.ctr_line(prot_lines[0]));
+    meta.push_back(line_of(cfg.meta_base + 40'(cfg.meta_bytes()) - 1));
+    write_all(prot_lines);
+
+    // Rule breakers in the region and metadata accesses must not reach memory, other rule breakers pass
+    count_before = env.sb.error_responses;
+    shape.weights(0, 0, 0, 0, 0, 1);
+    random_traffic(200, prot_lines, 50);
+    random_traffic(100, plain_lines, 50);
+    shape.weights(40, 15, 20, 15, 5, 0);
+    random_traffic(200, meta, 50);
+    env.wait_idle();
+    env.check(env.sb.error_responses - count_before == 400, "error responses", $sformatf(
+              "%0d of 400", env.sb.error_responses - count_before));
+
+    // Mixed with good traffic
+    shape.weight_illegal = 20;
+    random_traffic(400, prot_lines, 50);
+    shape.weight_illegal = 0;
+    read_all(prot_lines);
+  endtask
+
+  task same_line();
+    line_t lines[$];
+    bm_tb_txn t;
+    env.protect();
+    footprint(lines, 1, 4);
+
+    // Read after write, write after read, write after write
+    send(write_line(lines[0], 1));
+    send(read_line(lines[0], 2));
+    send(read_line(lines[0], 3));
+    send(write_line(lines[0], 4));
+    send(write_line(lines[0], 5));
+    send(read_line(lines[0], 6));
+    env.wait_idle();
+
+    // Write and read offered in one cycle, the write ordered first
+    for (int i = 0; i < 20; i++) begin
+      env.master.send_pair(write_line(lines[1], any_id()), read_line(lines[1], any_id()));
+      env.wait_idle();
+    end
+
+    // Forwarding from a write still in flight, whole and partial
+    for (int i = 0; i < 20; i++) begin
+      t = shaped(1, lines[2], i % 2 != 0 ? 100 : 60);
+      send(t);
+      send(read_line(lines[2], any_id()));
+      send(shaped(0, lines[2]));
+    end
+    env.wait_idle();
+
+    // Long same-line mixes
+    random_traffic(400, lines, 50, 32, 0);
+    read_all(lines);
+  endtask
+
+  task id_order();
+    line_t near_lines[$];
+    line_t far_lines[$];
+    line_t plain_lines[$];
+    line_t all[$];
+    env.protect();
+    footprint(near_lines, 2, 16);
+    footprint(far_lines, 32, 2, 5, 40);
+    for (int i = 0; i < 16; i++) plain_lines.push_back(pass_line(i));
+    write_all(near_lines);
+
+    // One ID over hits, misses and pass-through
+    env.master.ready_percent = 60;
+    all = {near_lines, far_lines, plain_lines};
+    id_range = 0;
+    random_traffic(400, all, 30, 32, 0);
+    env.wait_idle();
+
+    // Few IDs, then all IDs
+    id_range = 3;
+    random_traffic(400, all, 40, 32, 0);
+    id_range = 63;
+    random_traffic(400, all, 40, 32, 0);
+    env.master.ready_percent = 100;
+    read_all(all);
+  endtask
+
+  task meta_evict();
+    line_t lines[$];
+    env.protect();
+
+    // Two lines on each of 320 pages, far_lines more metadata than the cache holds
+    footprint(lines, 320, 2, 3);
+    env.mem.engine_write_extra = 200;
+    random_traffic(1500, lines, 60, 32, 0);
+    env.wait_idle();
+
+    // Quick returns to recently evicted lines hit the eviction buffer
+    for (int round = 0; round < 4; round++) begin
+      line_t recent[$];
+      for (int i = 0; i < 40; i++) recent.push_back(lines[(round*160+i*4)%lines.size()]);
+      random_traffic(200, lines, 70, 32, 0);
+      random_traffic(100, recent, 50, 32, 0);
+    end
+    env.mem.engine_write_extra = 0;
+    read_all(lines);
+  endtask
+
+  task unwritten();
+    line_t lines[$];
+    footprint(lines, 2, 8);
+
+    // Data written in bypass is not a protected line
+    write_all(lines);
+    env.protect();
+    read_all(lines);
+    shape.weight_full = 10;
+    for (int i = 0; i < 100; i++) send(shaped(0, lines[$urandom_range(lines.size()-1)]));
+    env.wait_idle();
+    footprint(lines, 4, 4, 7, 30);
+    read_all(lines);
+
+    // A partial write merges into zeros
+    for (int i = 0; i < 8; i++) send(shaped(1, lines[i], 50));
+    read_all(lines);
+  endtask
+
+  task dn_errors();
+    line_t lines[$];
+    line_t plain_line = pass_line(9);
+    env.protect();
+    footprint(lines, 1, 8);
+    write_all(lines);
+    send(write_line(plain_line, 1));
+    env.wait_idle();
+
+    // Read errors pass their code upstream, and the line stays good
+    env.mem.read_inject[lines[0]] = RESP_SLVERR;
+    send(read_line(lines[0], 1));
+    env.wait_idle();
+    env.mem.read_inject[lines[1]] = RESP_DECERR;
+    send(read_line(lines[1], 2));
+    env.wait_idle();
+    env.mem.read_inject[plain_line] = RESP_DECERR;
+    send(read_line(plain_line, 3));
+    env.wait_idle();
+    read_all(lines);
+
+    // A lost protected write leaves a line that can only fail until written whole again
+    env.mem.write_inject[lines[2]] = RESP_SLVERR;
+    send(write_line(lines[2], 4));
+    env.wait_idle();
+    send(read_line(lines[2], 5));
+    env.wait_idle();
+    env.mem.write_inject[lines[3]] = RESP_DECERR;
+    send(write_line(lines[3], 6));
+    env.wait_idle();
+    send(write_line(lines[3], 7));
+    send(read_line(lines[3], 8));
+    env.mem.write_inject[plain_line] = RESP_SLVERR;
+    send(write_line(plain_line, 9));
+    env.wait_idle();
+    send(read_line(plain_line, 10));
+
+    // Merge read of a partial write
+    env.mem.read_inject[lines[4]] = RESP_SLVERR;
+    send(shaped(1, lines[4], 50));
+    env.wait_idle();
+    send(write_line(lines[2], 11));
+    read_all(lines);
+    env.check(env.sb.error_responses >= 8, "error codes", $sformatf(
+              "%0d error responses", env.sb.error_responses));
+  endtask
+
+  task tamper();
+    line_t lines[$];
+    line_t mac;
+    bm_tb_txn t;
+    env.protect();
+    footprint(lines, 1, 16);
+    write_all(lines);
+    env.wait_memory_quiet();
+
+    // Bit flip
+    env.mem.flip(lines[0], 9'($urandom_range(511)));
+    env.sb.mark_bad(lines[0]);
+    send(read_line(lines[0], 1));
+
+    // Splice of another line's ciphertext
+    env.mem.splice(lines[1], lines[2]);
+    env.sb.mark_bad(lines[1]);
+    send(read_line(lines[1], 2));
+
+    // Replay of the previous ciphertext
+    send(write_line(lines[3], 3));
+    env.wait_idle();
+    env.wait_memory_quiet();
+    void'(env.mem.replay(lines[3], 1));
+    env.sb.mark_bad(lines[3]);
+    send(read_line(lines[3], 4));
+    env.wait_idle();
+
+    // Whole writes repair the lines
+    send(write_line(lines[0], 5));
+    send(write_line(lines[1], 6));
+    send(write_line(lines[3], 7));
+    read_all(lines);
+
+    // Replay of an old tag once its MAC line has left the cache
+    mac = cfg.mac_line(lines[8]);
+    evict_mac_line(mac, 1, 100);
+    send(write_line(lines[8], 8));
+    env.wait_idle();
+    evict_mac_line(mac, 1, 200);
+    t = read_line(lines[8], 9);
+    if (env.mem.replay(mac, 1, 8 * 32'(lines[8][2:0]), 8)) begin
+      env.sb.mark_bad(lines[8]);
+      send(t);
+      env.wait_idle();
+    end else env.check(0, "tag replay", "no older MAC line in memory");
+    env.check(env.sb.error_responses >= 4, "tamper detected", $sformatf(
+              "%0d error responses", env.sb.error_responses));
+  endtask
+
+  task tamper_fail();
+    line_t lines[$];
+    line_t plain_line = pass_line(2);
+    bit [31:0] status;
+    env.fail_on_tamper = 1;
+    env.protect();
+    footprint(lines, 1, 8);
+    write_all(lines);
+    env.wait_memory_quiet();
+
+    // The first mismatch zeroizes, then the region only answers errors
+    env.mem.flip(lines[0], 7);
+    env.sb.mark_bad(lines[0]);
+    send(read_line(lines[0], 1));
+    env.wait_idle();
+    env.wait_cycles(20);
+    env.read_status(status);
+    env.check(status[1:0] == 2'd2, "fail state", $sformatf("STATUS %h", status));
+    read_all(lines);
+    send(write_line(lines[1], 2));
+    send(write_line(plain_line, 3));
+    send(read_line(plain_line, 4));
+    env.wait_idle();
+
+    // Only reset leaves
+    env.apply_reset();
+    env.wait_cycles(5);
+    read_all(lines);
+  endtask
+
+  task random_mix();
+    line_t prot_lines[$];
+    line_t plain_lines[$];
+    line_t all[$];
+    env.protect();
+    footprint(prot_lines, 8, 8);
+    for (int i = 0; i < 16; i++) plain_lines.push_back(pass_line(i * 3));
+    all = {prot_lines, plain_lines};
+    env.mem.ready_percent = 70;
+    env.mem.valid_percent = 70;
+    env.master.ready_percent = 70;
+    env.master.valid_percent = 80;
+    env.master.w_early = 1;
+    shape.weight_illegal = 3;
+    random_traffic(3000, all, 50, 24, 4);
+    shape.weight_illegal = 0;
+    read_all(all);
+  endtask
+
+  task reset_traffic();
+    line_t prot_lines[$];
+    line_t plain_lines[$];
+    line_t all[$];
+    footprint(prot_lines, 4, 8);
+    for (int i = 0; i < 8; i++) plain_lines.push_back(pass_line(i));
+    all = {prot_lines, plain_lines};
+
+    for (int round = 0; round < 3; round++) begin
+      env.protect();
+      env.mem.ready_percent = 80;
+      random_traffic(300, all, 50, 24, 2);
+      env.wait_cycles($urandom_range(200, 20));
+      env.apply_reset($urandom_range(8, 1));
+
+      // An access in the first cycle after reset
+      env.master.send(read_line(plain_lines[0], 1));
+      env.master.send(write_line(plain_lines[1], 2));
+      env.wait_idle();
+      read_all(all);
+    end
+  endtask
+
+  // Partial write behind which more reads wait than there are read trackers
+  task r4();
+    line_t lines[$];
+    bm_tb_txn t;
+    env.protect();
+    footprint(lines, 1, 4);
+    write_all(lines);
+    for (int round = 0; round < 4; round++) begin
+      t = shaped(1, lines[0], 50);
+      t.w_delay = 300;
+      env.master.send(t);
+      for (int i = 0; i < 40; i++) env.master.send(read_line(lines[0], any_id()));
+      env.master.send(read_line(lines[1], any_id()));
+      env.wait_idle(20_000);
+    end
+    read_all(lines);
+  endtask
+
+  // A MAC line evicted again while its first write-back is still in flight
+  task r5();
+    line_t lines[$];
+    line_t mac;
+    env.protect();
+    footprint(lines, 1, 64);
+    mac = cfg.mac_line(lines[0]);
+    env.mem.engine_write_extra = 600;
+    for (int round = 0; round < 3; round++) begin
+      int after = -1;
+      send(write_line(lines[8*round], any_id()));
+      env.wait_idle();
+      for (int i = 0; i < 4096 && after < 600; i++) begin
+        send(write_line(cfg.region_line(64 * (100 + round) + 8 * (i % 8) + 4096 * (i / 8)), any_id()
+             ));
+        if (after >= 0) after++;
+        else if (env.mem.meta_wr_out.exists(mac) && env.mem.meta_wr_out[mac] > 0) begin
+          after = 0;
+          send(write_line(lines[8*round+1], any_id()));
+          send(read_line(lines[8*round], any_id()));
+        end
+      end
+      env.wait_idle();
+      env.check(after >= 0, "write-back in flight", $sformatf(
+                "round %0d refilled MAC line %h during its write-back", round, mac));
+    end
+    env.mem.engine_write_extra = 0;
+    read_all(lines);
+  endtask
+
+  // Leaving protection while metadata write-backs are still in flight
+  task r8();
+    line_t lines[$];
+    line_t meta = line_of(cfg.meta_base);
+    bm_tb_txn t;
+    env.protect();
+    footprint(lines, 300, 2, 3);
+    env.mem.engine_write_extra = 400;
+    random_traffic(800, lines, 100, 32, 0);
+    env.wait_idle();
+    env.check(env.mem.engine_busy(), "write-backs in flight",
+              "engine traffic outstanding at disable");
+    env.disable_protection();
+    env.mem.engine_write_extra = 0;
+
+    // Bypass writes over metadata lines that were just written back
+    for (int i = 0; i < 64; i++) begin
+      t = write_line(meta + 34'(i), any_id());
+      send(t);
+    end
+    env.wait_idle();
+    env.wait_cycles(1000);
+    for (int i = 0; i < 64; i++) send(read_line(meta + 34'(i), any_id()));
+    env.wait_idle();
+  endtask
+
+  // Same-ID reads keep memory order and their own ID downstream
+  task r10();
+    line_t lines[$];
+    env.protect();
+    footprint(lines, 4, 16);
+    write_all(lines);
+    read_all(lines);
+    env.sb.measure_latency = 1;
+    for (int i = 0; i < 2000; i++) begin
+      bm_tb_txn t = read_line(lines[$urandom_range(lines.size()-1)], 6'($urandom_range(1)));
+      t.gap = $urandom_range(6);
+      send(t, 32);
+    end
+    env.wait_idle();
+    env.sb.measure_latency = 0;
+    latency_report("same-ID latency", 6, 1900);
+  endtask
+
+  // Pads are made only for the beats a read returns
+  task r11();
+    line_t lines[$];
+    int unsigned count_before;
+    int unsigned beats = 0;
+    env.protect();
+    footprint(lines, 2, 16);
+    write_all(lines);
+    read_all(lines);
+    env.wait_cycles(50);
+    count_before = pad_requests;
+    for (int i = 0; i < 300; i++) begin
+      bm_tb_txn t = new(
+          0, any_id(), {lines[$urandom_range(lines.size()-1)], 6'b0} + 40'(16 * $urandom_range(3))
+      );
+      t.len  = 0;
+      t.size = (i % 3 == 0) ? 3'd2 : 3'd4;
+      if (i % 5 == 0) begin
+        t.len   = 1;
+        t.size  = 3'd4;
+        t.burst = BURST_WRAP;
+      end
+      beats += 32'(t.len) + 1;
+      send(t);
+    end
+    env.wait_idle();
+    env.wait_cycles(50);
+    env.check(pad_requests - count_before == beats, "pads per beat", $sformatf(
+              "%0d pads for %0d beats returned", pad_requests - count_before, beats));
+  endtask
+
+  // Latency with and without resident metadata
+  task r12();
+    line_t hot  [$];
+    line_t cold [$];
+    line_t mixed[$];
+    env.protect();
+    footprint(cold, 16, 8, 9, 60);
+    write_all(cold);
+    footprint(hot, 4, 16);
+    write_all(hot);
+    for (int i = 0; i < 1024; i++)
+      send(write_line(cfg.region_line(64 * (400 + i / 8) + 8 * (i % 8)), any_id()));
+    env.wait_idle();
+    read_all(hot);
+    env.sb.measure_latency = 1;
+    for (int i = 0; i < 1000; i++) begin
+      bm_tb_txn t = read_line(
+          i % 10 == 0 ? cold[(i/10)%cold.size()] : hot[$urandom_range(hot.size()-1)], any_id()
+      );
+      t.gap = $urandom_range(8);
+      send(t, 32);
+    end
+    env.wait_idle();
+    env.sb.measure_latency = 0;
+    latency_report("resident-metadata latency", 6, 800);
+    env.check(env.sb.latency_miss.size() > 0, "metadata misses seen", $sformatf(
+              "%0d reads", env.sb.latency_miss.size()));
+  endtask
+
+  task latency();
+    line_t lines[$];
+    env.protect();
+    footprint(lines, 4, 64);
+    write_all(lines);
+    read_all(lines);
+    env.sb.measure_latency = 1;
+    for (int i = 0; i < 10_000; i++) begin
+      bm_tb_txn t = read_line(lines[$urandom_range(lines.size()-1)], any_id());
+      t.gap = $urandom_range(8);
+      send(t, 32);
+    end
+    env.wait_idle();
+    env.sb.measure_latency = 0;
+    latency_report("added read latency", 6, 9900);
+  endtask
+
+  task throughput();
+    line_t lines[$];
+    real fraction;
+    env.protect();
+    for (int i = 0; i < 2048; i++) lines.push_back(cfg.region_line(4096 + i));
+    write_all(lines, 32);
+    env.wait_memory_quiet();
+    env.sb.measure_beats = 1;
+    foreach (lines[i]) send(read_line(lines[i], 6'(i % 8)), 64);
+    env.wait_idle();
+    env.sb.measure_beats = 0;
+    fraction = real'(env.sb.beat_count) / real'(env.sb.last_beat - env.sb.first_beat + 1);
+    $display("sequential reads: %0d beats in %0d cycles, %0.1f%% of the upstream peak",
+             env.sb.beat_count, env.sb.last_beat - env.sb.first_beat + 1, 100.0 * fraction);
+    env.check(fraction >= 0.80, "sequential throughput", $sformatf(
+              "%0.3f, target at least 0.800", fraction));
+  endtask
+
+  // Power: enables outside control once the engine has been idle for 16 cycles
+  task idle_window(string phase, int unsigned window = 200);
+    bit [31:0] status;
+    env.wait_idle();
+    env.wait_memory_quiet();
+    env.wait_cycles(16);
+    env.wait_cycles(window);
+    $display(
+        "idle, %s: %0d enable-cycles of %0d watched enables in the %0d cycles after 16 idle cycles",
+        phase, bm_tb_power_pkg::active_in_window(window), bm_tb_power_pkg::watched.size(), window);
+    env.check(!bm_tb_power_pkg::idle_check(window), {"idle enables, ", phase},
+              bm_tb_power_pkg::active_names(window));
+    env.read_status(status);
+    env.check(status[4], {"STATUS.IDLE, ", phase}, $sformatf("STATUS %h", status));
+  endtask
+
+  task idle();
+    line_t prot_lines[$];
+    line_t plain_lines[$];
+    line_t all[$];
+    footprint(prot_lines, 2, 16);
+    for (int i = 0; i < 16; i++) plain_lines.push_back(pass_line(i * 3));
+    all = {prot_lines, plain_lines};
+    env.protect();
+    write_all(prot_lines);
+    random_traffic(400, all, 50);
+    idle_window("protected");
+
+    // Leaving protection zeroizes the keys, and the engines must stop without them
+    env.disable_protection();
+    random_traffic(200, all, 50);
+    idle_window("bypass");
+  endtask
+
+  // Power: full-line reads and writes in equal mix at random addresses, one line every 16 cycles
+  // on average, which is 25% of the upstream peak of one beat a cycle
+  task aes_duty();
+    line_t lines[$];
+    longint unsigned cycles;
+    real pad_duty;
+    real mask_duty;
+    real duty;
+    env.protect();
+    footprint(lines, 4, 64);
+    write_all(lines);
+    env.wait_memory_quiet();
+    bm_tb_power_pkg::duty_start();
+    for (int i = 0; i < 1400; i++) begin
+      line_t line = lines[$urandom_range(lines.size()-1)];
+      bm_tb_txn t = $urandom_range(1) != 0 ? write_line(line, any_id()) : read_line(line, any_id());
+      env.wait_cycles($urandom_range(31, 1));
+      env.master.send(t);
+    end
+    env.wait_idle();
+    bm_tb_power_pkg::duty_stop();
+    cycles = bm_tb_power_pkg::duty_cycles;
+    pad_duty = bm_tb_power_pkg::pad_duty();
+    mask_duty = bm_tb_power_pkg::mask_duty();
+    duty = bm_tb_power_pkg::stage_duty();
+    $display(
+        "AES stage duty at %0.1f%% load over %0d cycles: pad stages %0.1f%%, mask cores %0.1f%%, all %0.1f%%",
+        100.0 * 4 * 1400 / real'(cycles), cycles, 100.0 * pad_duty, 100.0 * mask_duty,
+        100.0 * duty);
+    env.check(cycles >= 20_000, "duty window", $sformatf("%0d cycles, at least 20000", cycles));
+    env.check(duty <= 0.35, "AES stage duty", $sformatf("%0.3f, target at most 0.350", duty));
+  endtask
+
+  task run(string name);
+    case (name)
+      "smoke": smoke();
+      "bursts": bursts();
+      "passthrough": passthrough();
+      "burst_errors": burst_errors();
+      "same_line": same_line();
+      "id_order": id_order();
+      "meta_evict": meta_evict();
+      "unwritten": unwritten();
+      "dn_errors": dn_errors();
+      "tamper": tamper();
+      "tamper_fail": tamper_fail();
+      "random": random_mix();
+      "reset_traffic": reset_traffic();
+      "r4": r4();
+      "r5": r5();
+      "r8": r8();
+      "r10": r10();
+      "r11": r11();
+      "r12": r12();
+      "latency": latency();
+      "throughput": throughput();
+      "idle": idle();
+      "aes_duty": aes_duty();
+      default: env.check(0, "test name", $sformatf("unknown test %s", name));
+    endcase
+    env.wait_idle();
+    env.summary();
+  endtask
+endclass
