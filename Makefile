@@ -9,7 +9,7 @@ RTL_LISTS := $(if $(wildcard rtl/bm_top.f),rtl/bm_top.f,$(wildcard rtl/bm_*.f))
 LINT_WAIVERS := $(wildcard rtl/bm_lint_waivers.vlt)
 SYNTH_UNITS := bm_pad_engine bm_mac_engine
 
-.PHONY: all lint test elab synth-units synth mutants clean
+.PHONY: all lint test elab synth-units synth formal mutants clean
 
 all: lint test elab
 
@@ -68,6 +68,21 @@ synth-units:
 synth:
 	@test -f rtl/bm_top.f || { echo "synth: rtl/bm_top.f is missing"; exit 1; }
 	$(SYNTH_RUN) bm_top rtl/bm_top.f $(BUILD)/synth
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@status=0; \
+	for job in formal/*.sby; do \
+	  name=$$(basename $$job .sby); \
+	  if (cd formal && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$name.sby) \
+	      > $(BUILD)/formal/$$name.log 2>&1; then \
+	    grep -E 'DONE \(' $(BUILD)/formal/$$name.log; \
+	  else \
+	    tail -n 20 $(BUILD)/formal/$$name.log; \
+	    echo "FAIL   formal $$name"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 mutants:
 	@SIM_RUN=$(SIM_RUN) scripts/mutant_ci.sh
