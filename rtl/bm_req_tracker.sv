@@ -359,84 +359,78 @@ module bm_req_tracker
       .mem_trk_b_i(mem_trk_b_i)
   );
 
-  // Counter manager, pad engine, tag masks and the cache take turns between the sides
+  // Counter manager, pad engine, tag masks and the cache take turns between the sides. A grant
+  // that is not taken is held for the next cycle, because the arbiter alone would move to the
+  // other side as soon as it asks and change a request that is already on offer.
 
-  logic [1:0] ctr_grant;
-  logic ctr_grant_index;
-  logic ctr_grant_valid;
-  logic [1:0] pad_grant;
-  logic pad_grant_index;
-  logic pad_grant_valid;
-  logic [1:0] mask_grant;
-  logic mask_grant_index;
-  logic mask_grant_valid;
-  logic [1:0] cache_grant;
-  logic cache_grant_index;
-  logic cache_grant_valid;
+  localparam int unsigned SHARE_CTR = 0;
+  localparam int unsigned SHARE_PAD = 1;
+  localparam int unsigned SHARE_MASK = 2;
+  localparam int unsigned SHARE_CACHE = 3;
+  localparam int unsigned NUM_SHARED = 4;
 
-  bm_rr_arb #(
-      .NUM_REQS(2)
-  ) u_ctr_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (ctr_valid),
-      .advance_i    (ctr_trk_ready_i),
-      .grant_o      (ctr_grant),
-      .grant_index_o(ctr_grant_index),
-      .grant_valid_o(ctr_grant_valid)
-  );
+  logic [NUM_SHARED-1:0][1:0] share_valid;
+  logic [NUM_SHARED-1:0] share_taken;
+  logic [NUM_SHARED-1:0][1:0] share_grant;
+  logic [NUM_SHARED-1:0] share_index;
+  logic [NUM_SHARED-1:0] share_grant_valid;
 
-  assign trk_ctr_valid_o = ctr_grant_valid;
-  assign trk_ctr_req_o   = ctr_req[ctr_grant_index];
-  assign ctr_ready       = ctr_grant & {2{ctr_trk_ready_i}};
+  assign share_valid[SHARE_CTR]   = ctr_valid;
+  assign share_valid[SHARE_PAD]   = pad_valid;
+  assign share_valid[SHARE_MASK]  = mask_valid;
+  assign share_valid[SHARE_CACHE] = cache_valid;
+  assign share_taken[SHARE_CTR]   = ctr_trk_ready_i;
+  assign share_taken[SHARE_PAD]   = pad_trk_ready_i;
+  assign share_taken[SHARE_MASK]  = mac_trk_mask_ready_i;
+  assign share_taken[SHARE_CACHE] = cache_trk_req_ready_i;
 
-  bm_rr_arb #(
-      .NUM_REQS(2)
-  ) u_pad_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (pad_valid),
-      .advance_i    (pad_trk_ready_i),
-      .grant_o      (pad_grant),
-      .grant_index_o(pad_grant_index),
-      .grant_valid_o(pad_grant_valid)
-  );
+  for (genvar i = 0; i < NUM_SHARED; i++) begin : g_share
+    logic hold_q;
+    logic hold_index_q;
+    logic held;
+    logic [1:0] request;
 
-  assign trk_pad_valid_o = pad_grant_valid;
-  assign trk_pad_req_o   = pad_req[pad_grant_index];
-  assign pad_ready       = pad_grant & {2{pad_trk_ready_i}};
+    assign held = hold_q && share_valid[i][hold_index_q];
+    assign request = held ? 2'b01 << hold_index_q : share_valid[i];
 
-  bm_rr_arb #(
-      .NUM_REQS(2)
-  ) u_mask_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (mask_valid),
-      .advance_i    (mac_trk_mask_ready_i),
-      .grant_o      (mask_grant),
-      .grant_index_o(mask_grant_index),
-      .grant_valid_o(mask_grant_valid)
-  );
+    bm_rr_arb #(
+        .NUM_REQS(2)
+    ) u_arb (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (request),
+        .advance_i    (share_taken[i]),
+        .grant_o      (share_grant[i]),
+        .grant_index_o(share_index[i]),
+        .grant_valid_o(share_grant_valid[i])
+    );
 
-  assign trk_mac_mask_valid_o = mask_grant_valid;
-  assign trk_mac_mask_o = mask_req[mask_grant_index];
-  assign mask_ready = mask_grant & {2{mac_trk_mask_ready_i}};
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_q <= 1'b0;
+        hold_index_q <= 1'b0;
+      end else if (hold_q || share_grant_valid[i]) begin
+        hold_q <= share_grant_valid[i] && !share_taken[i];
+        hold_index_q <= share_index[i];
+      end
+    end
+  end
 
-  bm_rr_arb #(
-      .NUM_REQS(2)
-  ) u_cache_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (cache_valid),
-      .advance_i    (cache_trk_req_ready_i),
-      .grant_o      (cache_grant),
-      .grant_index_o(cache_grant_index),
-      .grant_valid_o(cache_grant_valid)
-  );
+  assign trk_ctr_valid_o = share_grant_valid[SHARE_CTR];
+  assign trk_ctr_req_o = ctr_req[share_index[SHARE_CTR]];
+  assign ctr_ready = share_grant[SHARE_CTR] & {2{ctr_trk_ready_i}};
 
-  assign trk_cache_req_valid_o = cache_grant_valid;
-  assign trk_cache_req_o = cache_req[cache_grant_index];
-  assign cache_ready = cache_grant & {2{cache_trk_req_ready_i}};
+  assign trk_pad_valid_o = share_grant_valid[SHARE_PAD];
+  assign trk_pad_req_o = pad_req[share_index[SHARE_PAD]];
+  assign pad_ready = share_grant[SHARE_PAD] & {2{pad_trk_ready_i}};
+
+  assign trk_mac_mask_valid_o = share_grant_valid[SHARE_MASK];
+  assign trk_mac_mask_o = mask_req[share_index[SHARE_MASK]];
+  assign mask_ready = share_grant[SHARE_MASK] & {2{mac_trk_mask_ready_i}};
+
+  assign trk_cache_req_valid_o = share_grant_valid[SHARE_CACHE];
+  assign trk_cache_req_o = cache_req[share_index[SHARE_CACHE]];
+  assign cache_ready = share_grant[SHARE_CACHE] & {2{cache_trk_req_ready_i}};
 
   // A read opens its check one cycle after its AR, before any beat can arrive, so the read
   // side opens first and the write side waits for a free cycle.
@@ -496,7 +490,9 @@ module bm_req_tracker
   assign read_fault = mem_data_r_valid_i && mem_data_r_i.last && !mem_data_r_i.pass
       && mem_data_r_i.resp != AXI_RESP_OKAY;
   assign write_fault = mem_trk_b_valid_i && mem_trk_b_i.resp != AXI_RESP_OKAY
-      && slot_protected_q[write_chk_slot(mem_trk_b_i.slot)];
+      && slot_protected_q[write_chk_slot(
+      mem_trk_b_i.slot
+  )];
 
   always_comb begin
     if (tag_fault) begin
@@ -509,8 +505,8 @@ module bm_req_tracker
       fault_slot = write_chk_slot(mem_trk_b_i.slot);
       fault_type = FAULT_DATA_RESP;
     end
-    fault_line = is_read_slot(fault_slot) ? rd_active_line[READ_SLOT_W'(fault_slot)]
-        : wr_active_line[WRITE_SLOT_W'(fault_slot)];
+    fault_line = is_read_slot(fault_slot) ? rd_active_line[READ_SLOT_W'(fault_slot)] :
+        wr_active_line[WRITE_SLOT_W'(fault_slot)];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -91,8 +91,11 @@ module bm_trk_rresp
   logic data_write;
   logic pad_write;
 
-  assign data_write = mem_data_r_valid_i && !mem_data_r_i.pass;
-  assign pad_write  = pad_valid_i;
+  // Old-line reads of partial writes share the R channel under check slots 32 and up, and their
+  // low slot bits would land on a read tracker's rows.
+  assign data_write = mem_data_r_valid_i && !mem_data_r_i.pass
+      && (mem_data_r_i.slot < CHK_SLOT_W'(N));
+  assign pad_write = pad_valid_i;
 
   bm_ram_1r1w #(
       .DEPTH(BUF_DEPTH),
@@ -429,6 +432,6 @@ module bm_trk_rresp
       && !skid_valid_q;
 
   logic unused_rresp;
-  assign unused_rresp = ^{normal_grant, pad_rsp_i.dest.old_ctr, mem_data_r_i.slot[CHK_SLOT_W-1]};
+  assign unused_rresp = ^{normal_grant, pad_rsp_i.dest.old_ctr};
 
 endmodule
