@@ -2,7 +2,8 @@
 // counter block in the metadata cache. Each accepted request takes an entry of a small table,
 // issues its one or two reads, and is finished out of order as its cache responses come back,
 // so hits pass misses. An increment writes the updated word back before any later request to the
-// same block may issue its reads, which keeps increments of one block from overlapping.
+// same block may issue its reads, which keeps increments of one block from overlapping. We also
+// prefetch ahead of sequential reads, the next page's counter block and a MAC line a few lines on.
 module bm_ctr_mgr
   import bm_pkg::*;
 #(
@@ -29,7 +30,9 @@ module bm_ctr_mgr
   localparam int unsigned TAG_ENTRY_W = META_TAG_W - PART_W;
   localparam int unsigned PAGE_W = REGION_LOG2_MAX - PAGE_OFFSET_W;
   localparam int unsigned PAGE_SHIFT_W = $clog2(PAGE_W + 1);
-  localparam logic [LINE_IN_PAGE_W-1:0] PREFETCH_LINE = LINE_IN_PAGE_W'(48);
+  localparam logic [LINE_IN_PAGE_W-1:0] PREFETCH_LINE = LINE_IN_PAGE_W'(16);
+  localparam int unsigned MAC_SLOT_W = $clog2(TAGS_PER_MAC_LINE);
+  localparam int unsigned MAC_PREFETCH_AHEAD = 6;
   localparam minor_t MINOR_MAX = '1;
 
   // The request tag names the entry in its upper bits and the access in the two lower ones
@@ -87,6 +90,7 @@ module bm_ctr_mgr
   logic [NUM_ENTRIES-1:0] entry_err_q;
   logic [NUM_ENTRIES-1:0] entry_got_major_q;
   logic [NUM_ENTRIES-1:0] entry_got_minor_q;
+  logic [NUM_ENTRIES-1:0] entry_write_open_q;
 
   logic [NUM_ENTRIES-1:0] entry_free;
   logic [NUM_ENTRIES-1:0] entry_wants_write;
@@ -174,7 +178,7 @@ module bm_ctr_mgr
   // A request may not read its block while an older increment of that block is unwritten
   assign in_hazard = |entry_blocks_intake;
 
-  // Cache requests: writes first, then intake reads, then the prefetch
+  // Cache requests: writes first, then prefetches, then intake reads
 
   logic out_valid_q;
   meta_req_t out_req_q;
@@ -193,6 +197,18 @@ module bm_ctr_mgr
   logic last_pf_valid_q;
   logic [PAGE_W-1:0] last_pf_page_q;
   logic pf_trigger;
+  logic ctr_pf_issue;
+
+  line_addr_t line_mask;
+  line_addr_t req_mac_index;
+  line_addr_t ahead_mac_index;
+  logic mac_pf_pending_q;
+  line_addr_t mac_pf_line_q;
+  logic last_mac_valid_q;
+  line_addr_t last_mac_index_q;
+  logic mac_pf_trigger;
+  logic mac_pf_issue;
+  logic stream_step;
 
   bm_rr_arb #(
       .NUM_REQS(NUM_ENTRIES)
@@ -209,9 +225,11 @@ module bm_ctr_mgr
   assign out_free = !out_valid_q || cache_ctr_req_ready_i;
   assign out_fire = out_valid_q && cache_ctr_req_ready_i;
   assign write_issue = out_free && write_found;
-  assign in_issue = out_free && !write_found && in_valid_q && !in_hazard;
+  assign ctr_pf_issue = out_free && !write_found && pf_pending_q;
+  assign mac_pf_issue = out_free && !write_found && !pf_pending_q && mac_pf_pending_q;
+  assign prefetch_issue = ctr_pf_issue || mac_pf_issue;
+  assign in_issue = out_free && !write_found && !prefetch_issue && in_valid_q && !in_hazard;
   assign in_done = in_issue && (in_part_q == PART_MINOR || in_minor_word_q == '0);
-  assign prefetch_issue = out_free && !write_found && !in_issue && pf_pending_q;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,7 +241,7 @@ module bm_ctr_mgr
 
   always_ff @(posedge clk_gated) begin
     if (write_issue || in_issue || prefetch_issue) begin
-      out_req_q.cls   <= META_CLASS_CTR;
+      out_req_q.cls   <= mac_pf_issue ? META_CLASS_MAC : META_CLASS_CTR;
       out_req_q.wmask <= 2'b11;
       out_write_q     <= write_issue;
       out_entry_q     <= write_entry;
@@ -241,7 +259,8 @@ module bm_ctr_mgr
         out_req_q.tag <= {TAG_ENTRY_W'(in_entry_q), in_part_q};
       end else begin
         out_req_q.op <= META_OP_PREFETCH;
-        out_req_q.line_addr <= cfg_i.ctr_base_line + LINE_ADDR_W'(pf_page_q);
+        out_req_q.line_addr <= mac_pf_issue ? mac_pf_line_q
+                                            : cfg_i.ctr_base_line + LINE_ADDR_W'(pf_page_q);
         out_req_q.word <= '0;
         out_req_q.wdata <= '0;
         out_req_q.tag <= {TAG_ENTRY_W'(0), PART_PREFETCH};
@@ -253,14 +272,39 @@ module bm_ctr_mgr
 
   assign ctr_cache_req_valid_o = out_valid_q;
 
-  // Next-page prefetch, once for each page in a row that reaches its last quarter
-  assign pf_trigger = req_accept && (trk_ctr_req_i.op == CTR_OP_LOOKUP) && (req_line >= PREFETCH_LINE)
+  // Prefetch ahead of sequential streams. A request whose line falls in the MAC line after that
+  // of the previous request is a stream step. Each step prefetches the MAC line
+  // MAC_PREFETCH_AHEAD MAC lines on, and the first step past PREFETCH_LINE of a page prefetches
+  // the next page's counter block. Both fills take a memory round trip, about 30 lines of a
+  // stream at full rate, and a miss on either would hold every read behind it for that long.
+  assign line_mask = ~({LINE_ADDR_W{1'b1}} << (cfg_i.region_log2 - REGION_LOG2_W'(LINE_OFFSET_W)));
+  assign req_mac_index = (trk_ctr_req_i.line_addr & line_mask) >> MAC_SLOT_W;
+  assign ahead_mac_index = (req_mac_index + LINE_ADDR_W'(MAC_PREFETCH_AHEAD))
+      & (line_mask >> MAC_SLOT_W);
+
+  assign stream_step = req_accept && last_mac_valid_q && (req_mac_index == last_mac_index_q + 1'b1);
+  assign mac_pf_trigger = stream_step;
+  assign pf_trigger = stream_step && (req_line >= PREFETCH_LINE)
       && !(last_pf_valid_q && last_pf_page_q == req_page);
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
+      last_mac_valid_q <= 1'b0;
+    end else if (req_accept) begin
+      last_mac_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (req_accept) begin
+      last_mac_index_q <= req_mac_index;
+    end
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
       pf_pending_q <= 1'b0;
-    end else if (pf_trigger || prefetch_issue) begin
+    end else if (pf_trigger || ctr_pf_issue) begin
       pf_pending_q <= pf_trigger;
     end
   end
@@ -280,6 +324,20 @@ module bm_ctr_mgr
     end
   end
 
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mac_pf_pending_q <= 1'b0;
+    end else if (mac_pf_trigger || mac_pf_issue) begin
+      mac_pf_pending_q <= mac_pf_trigger;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (mac_pf_trigger) begin
+      mac_pf_line_q <= cfg_i.mac_base_line + ahead_mac_index;
+    end
+  end
+
   // Cache responses and evaluation
 
   logic [ENTRY_W-1:0] rsp_entry;
@@ -295,7 +353,6 @@ module bm_ctr_mgr
   assign rsp_entry = ENTRY_W'(cache_ctr_rsp_i.tag[META_TAG_W-1:PART_W]);
   assign rsp_part  = part_e'(cache_ctr_rsp_i.tag[PART_W-1:0]);
 
-  // Write acknowledgements, if the cache sends any, carry nothing the table needs
   assign rsp_read  = cache_ctr_rsp_valid_i && (rsp_part == PART_MAJOR || rsp_part == PART_MINOR);
 
   always_comb begin
@@ -381,6 +438,8 @@ module bm_ctr_mgr
     logic major_here;
     logic minor_here;
     logic word_from_rsp;
+    logic write_sent;
+    logic write_acked;
 
     assign alloc_here = req_accept && (alloc_entry == ENTRY_W'(e));
     assign rsp_here = rsp_read && (rsp_entry == ENTRY_W'(e));
@@ -389,11 +448,25 @@ module bm_ctr_mgr
     assign minor_here = rsp_here && (rsp_part == PART_MINOR);
     assign word_from_rsp = minor_here || (major_here && minor_word_of(entry_line_q[e]) == '0);
 
-    assign entry_free[e] = (entry_state_q[e] == ENTRY_FREE);
+    assign write_sent = out_fire && out_write_q && (out_entry_q == ENTRY_W'(e));
+    assign write_acked = cache_ctr_rsp_valid_i && (rsp_part == PART_WRITE)
+        && (rsp_entry == ENTRY_W'(e));
+
+    // The tracker gets its answer once the write is accepted, but the entry, and so the tag of its
+    // write, stays taken until the cache has answered that write.
+    always_ff @(posedge clk_gated or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_write_open_q[e] <= 1'b0;
+      end else if (write_sent || write_acked) begin
+        entry_write_open_q[e] <= write_sent;
+      end
+    end
+
+    assign entry_free[e] = (entry_state_q[e] == ENTRY_FREE) && !entry_write_open_q[e];
     assign entry_wants_write[e] = (entry_state_q[e] == ENTRY_WRITE);
     assign entry_wants_response[e] = (entry_state_q[e] == ENTRY_RESPOND);
     assign entry_blocks_intake[e] = in_valid_q && (in_entry_q != ENTRY_W'(e))
-        && !entry_free[e] && (entry_state_q[e] != ENTRY_RESPOND)
+        && (entry_state_q[e] != ENTRY_FREE) && (entry_state_q[e] != ENTRY_RESPOND)
         && (entry_op_q[e] == CTR_OP_INCREMENT) && (entry_block_q[e] == in_block_q);
 
     // State
@@ -423,7 +496,7 @@ module bm_ctr_mgr
             end
           end
           ENTRY_SENT: begin
-            if (out_fire && out_write_q && out_entry_q == ENTRY_W'(e)) begin
+            if (write_sent) begin
               entry_state_q[e] <= ENTRY_RESPOND;
             end
           end
@@ -491,10 +564,10 @@ module bm_ctr_mgr
   // Entries waiting for the cache and a stalled cache request leave the clock stopped
   assign clock_enable = req_accept || cache_ctr_rsp_valid_i || eval_valid_q || rsp_valid_q
       || respond_found || (out_free && (out_valid_q || write_found || (in_valid_q && !in_hazard)
-      || pf_pending_q));
+      || pf_pending_q || mac_pf_pending_q));
 
-  assign ctr_ctrl_busy_o = in_valid_q || out_valid_q || pf_pending_q || eval_valid_q || rsp_valid_q
-      || !(&entry_free);
+  assign ctr_ctrl_busy_o = in_valid_q || out_valid_q || pf_pending_q || mac_pf_pending_q
+      || eval_valid_q || rsp_valid_q || !(&entry_free);
 
   logic unused_ctr_inputs;
   assign unused_ctr_inputs = ^{
@@ -502,10 +575,8 @@ module bm_ctr_mgr
     cfg_i.fail,
     cfg_i.region_base,
     cfg_i.meta_base,
-    cfg_i.mac_base_line,
     cfg_i.tree_base_line,
-    cfg_i.tree_depth,
-    trk_ctr_req_i.line_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W+PAGE_W]
+    cfg_i.tree_depth
   };
 
 endmodule

@@ -165,8 +165,10 @@ module bm_ctr_mgr_checker
   a_write_full_word :
   assert property (write_fire |-> ctr_cache_req_o.wmask == 2'b11);
 
+  // MAC lines are only ever prefetched
   a_class_counter :
-  assert property (ctr_cache_req_valid_o |-> ctr_cache_req_o.cls == META_CLASS_CTR);
+  assert property (ctr_cache_req_valid_o |-> ctr_cache_req_o.cls == META_CLASS_CTR
+      || ctr_cache_req_o.op == META_OP_PREFETCH && ctr_cache_req_o.cls == META_CLASS_MAC);
 
   // Overflow leaves the counter at its limit
   a_overflow_unchanged :

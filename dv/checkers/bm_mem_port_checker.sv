@@ -172,6 +172,58 @@ module bm_mem_port_checker
     end
   end
 
+  // Engine fills and write-backs of one line never overlap. An engine ID is unique while
+  // outstanding, so each one keeps the line it moves. A response in the handshake cycle still
+  // counts as outstanding.
+  localparam int unsigned LINE_W = AXI_ADDR_W - LINE_OFFSET_W;
+
+  logic [NUM_M_IDS-1:0] eng_rd_busy_q;
+  logic [NUM_M_IDS-1:0] eng_wr_busy_q;
+  logic [NUM_M_IDS-1:0][LINE_W-1:0] eng_rd_line_q;
+  logic [NUM_M_IDS-1:0][LINE_W-1:0] eng_wr_line_q;
+  logic fill_meets_write;
+  logic write_meets_fill;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eng_rd_busy_q <= '0;
+      eng_wr_busy_q <= '0;
+    end else begin
+      if (r_fire && !r_data && m_axi_rlast_i) eng_rd_busy_q[m_axi_rid_i] <= 1'b0;
+      if (ar_fire && m_axi_arid_o[M_ID_W-1]) eng_rd_busy_q[m_axi_arid_o] <= 1'b1;
+      if (b_fire && !b_data) eng_wr_busy_q[m_axi_bid_i] <= 1'b0;
+      if (aw_fire && m_axi_awid_o[M_ID_W-1]) eng_wr_busy_q[m_axi_awid_o] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_fire && m_axi_arid_o[M_ID_W-1]) begin
+      eng_rd_line_q[m_axi_arid_o] <= m_axi_araddr_o[AXI_ADDR_W-1:LINE_OFFSET_W];
+    end
+    if (aw_fire && m_axi_awid_o[M_ID_W-1]) begin
+      eng_wr_line_q[m_axi_awid_o] <= m_axi_awaddr_o[AXI_ADDR_W-1:LINE_OFFSET_W];
+    end
+  end
+
+  always_comb begin
+    fill_meets_write = 1'b0;
+    write_meets_fill = 1'b0;
+    for (int i = 0; i < NUM_M_IDS; i++) begin
+      if (eng_wr_busy_q[i] && eng_wr_line_q[i] == m_axi_araddr_o[AXI_ADDR_W-1:LINE_OFFSET_W]) begin
+        fill_meets_write = 1'b1;
+      end
+      if (eng_rd_busy_q[i] && eng_rd_line_q[i] == m_axi_awaddr_o[AXI_ADDR_W-1:LINE_OFFSET_W]) begin
+        write_meets_fill = 1'b1;
+      end
+    end
+  end
+
+  a_fill_after_write_back :
+  assert property (ar_fire && m_axi_arid_o[M_ID_W-1] |-> !fill_meets_write);
+
+  a_write_back_after_fill :
+  assert property (aw_fire && m_axi_awid_o[M_ID_W-1] |-> !write_meets_fill);
+
   // Handshake stability
   a_ar_stable :
   assert property (m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable(
