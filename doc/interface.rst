@@ -498,7 +498,8 @@ Same page under re-encryption
   SLVERR from the same failure.
 
 Same metadata line
-  At most one downstream write to a metadata line is outstanding. A fill of a
+  A metadata line is written back only if it was changed since it was
+  filled. At most one downstream write to a metadata line is outstanding. A fill of a
   metadata line whose write-back is in flight is issued only after that
   write's response, so a fill never reads stale memory. Two verify walks may
   fetch the same tree node.
