@@ -68,6 +68,18 @@ module bm_meta_cache
     ACT_INSTALL = 4'd8
   } action_e;
 
+  // Unit clock gate
+
+  logic clock_enable;
+  logic clk_gated;
+
+  bm_clock_gate u_clock_gate (
+      .clk_i        (clk_i),
+      .enable_i     (clock_enable),
+      .test_enable_i(1'b0),
+      .clk_o        (clk_gated)
+  );
+
   // Client queues
 
   logic [NUM_META_CLIENTS-1:0] head_valid;
@@ -82,7 +94,7 @@ module bm_meta_cache
         .WIDTH(REQ_W),
         .DEPTH(2)
     ) u_queue (
-        .clk_i       (clk_i),
+        .clk_i       (clk_gated),
         .rst_ni      (rst_ni),
         .push_valid_i(cli_cache_req_valid_i[c]),
         .push_data_i (cli_cache_req_i[c]),
@@ -296,7 +308,7 @@ module bm_meta_cache
   bm_meta_lookup #(
       .CACHE_KB(CACHE_KB)
   ) u_lookup (
-      .clk_i                (clk_i),
+      .clk_i                (clk_gated),
       .rst_ni               (rst_ni),
       .flush_i              (ctrl_flush_i),
       .query_line_i         (query_line),
@@ -368,7 +380,7 @@ module bm_meta_cache
   bm_meta_mshr #(
       .SET_W(SET_W)
   ) u_mshr (
-      .clk_i               (clk_i),
+      .clk_i               (clk_gated),
       .rst_ni              (rst_ni),
       .flush_i             (ctrl_flush_i),
       .query_line_i        (query_line),
@@ -430,7 +442,7 @@ module bm_meta_cache
   bm_meta_evict #(
       .SET_W(SET_W)
   ) u_evict (
-      .clk_i               (clk_i),
+      .clk_i               (clk_gated),
       .rst_ni              (rst_ni),
       .flush_i             (ctrl_flush_i),
       .query_valid_i       (s1_valid_q),
@@ -516,7 +528,8 @@ module bm_meta_cache
     end
   end
 
-  assign s1_open = !s1_valid_q || s1_leave;
+  // An empty stage opens only for a candidate, so its valid flop is not loaded while idle
+  assign s1_open = s1_leave || (!s1_valid_q && (install_found || replay_found || client_found));
   assign take_install = s1_open && install_found;
   assign take_replay = s1_open && !install_found && replay_found;
   assign take_client = s1_open && !install_found && !replay_found && client_found;
@@ -525,7 +538,7 @@ module bm_meta_cache
   bm_rr_arb #(
       .NUM_REQS(NUM_META_CLIENTS)
   ) u_client_arb (
-      .clk_i        (clk_i),
+      .clk_i        (clk_gated),
       .rst_ni       (rst_ni),
       .req_i        (client_candidates),
       .advance_i    (take_client),
@@ -534,7 +547,7 @@ module bm_meta_cache
       .grant_valid_o(client_found)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
     end else if (ctrl_flush_i) begin
@@ -544,7 +557,7 @@ module bm_meta_cache
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (s1_load) begin
       if (take_install) begin
         s1_kind_q <= KIND_INSTALL;
@@ -582,7 +595,7 @@ module bm_meta_cache
     logic bounce_here;
     assign bounce_here = commit_bounce && (s1_client_q == CLIENT_W'(c));
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge clk_gated or negedge rst_ni) begin
       if (!rst_ni) begin
         sleep_q[c] <= 1'b0;
       end else if (ctrl_flush_i || wake) begin
@@ -597,7 +610,7 @@ module bm_meta_cache
   bm_meta_replay #(
       .DEPTH(POOL_DEPTH)
   ) u_replay (
-      .clk_i          (clk_i),
+      .clk_i          (clk_gated),
       .rst_ni         (rst_ni),
       .flush_i        (ctrl_flush_i),
       .mshr_i         (s1_mshr_q),
@@ -633,7 +646,7 @@ module bm_meta_cache
   assign read_fault = commit_install && s1_mshr_err;
   assign fault_load = evict_fault_valid || read_fault || read_fault_pending_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_valid_q <= 1'b0;
     end else if (fault_load || fault_valid_q) begin
@@ -641,7 +654,7 @@ module bm_meta_cache
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (fault_load) begin
       fault_q.addr <= {
         evict_fault_valid ? evict_fault_line : read_fault_pending_q ? read_fault_line_q : query_line,
@@ -656,7 +669,7 @@ module bm_meta_cache
   end
 
   // A read fault that meets a write fault waits one turn
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       read_fault_pending_q <= 1'b0;
     end else if (read_fault || read_fault_pending_q) begin
@@ -664,7 +677,7 @@ module bm_meta_cache
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (read_fault && (evict_fault_valid ^ read_fault_pending_q)) begin
       read_fault_line_q <= query_line;
     end
@@ -675,6 +688,11 @@ module bm_meta_cache
 
   assign cache_ctrl_idle_o = !(|head_valid) && !pool_busy && !s1_valid_q && !lookup_busy
       && !mshr_busy && !evict_busy && !read_fault_pending_q;
+
+  // Miss registers and write-backs waiting on memory keep the clock running
+  assign clock_enable = (|cli_cache_req_valid_i) || mem_cache_r_valid_i || mem_cache_b_valid_i
+      || ctrl_flush_i || (|head_valid) || s1_valid_q || pool_busy || lookup_busy || mshr_busy
+      || evict_busy || read_fault_pending_q || fault_valid_q;
 
   logic unused_client_grant;
   assign unused_client_grant = ^client_grant;

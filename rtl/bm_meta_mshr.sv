@@ -145,6 +145,7 @@ module bm_meta_mshr
   logic ar_valid_q;
   eng_cmd_t ar_q;
   logic ar_free;
+  logic ar_fire;
   logic ar_found;
   logic [MSHR_W-1:0] ar_index;
   logic ar_issue;
@@ -162,13 +163,14 @@ module bm_meta_mshr
 
   assign ar_free  = !ar_valid_q || mem_cache_ar_ready_i;
   assign ar_issue = ar_free && ar_found;
+  assign ar_fire  = ar_valid_q && mem_cache_ar_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
     end else if (flush_i) begin
       ar_valid_q <= 1'b0;
-    end else if (ar_free) begin
+    end else if (ar_issue || ar_fire) begin
       ar_valid_q <= ar_issue;
     end
   end

@@ -12,6 +12,7 @@ module bm_meta_cache_checker
     input logic                               cache_mem_ar_valid_o,
     input eng_cmd_t                           cache_mem_ar_o,
     input logic                               mem_cache_ar_ready_i,
+    input logic                               mem_cache_r_valid_i,
     input logic                               cache_mem_aw_valid_o,
     input eng_cmd_t                           cache_mem_aw_o,
     input logic                               mem_cache_aw_ready_i,
@@ -25,7 +26,22 @@ module bm_meta_cache_checker
     input logic       [NUM_EVICT_ENTRIES-1:0] evict_busy,
     input line_addr_t [NUM_EVICT_ENTRIES-1:0] evict_line,
     input logic       [        NUM_MSHRS-1:0] mshr_busy,
-    input logic                               any_line_valid
+    input logic                               any_line_valid,
+    input logic                               s1_open,
+    input logic                               s1_valid_q,
+    input logic                               s2_advance,
+    input logic                               s3_done,
+    input logic                               fill_valid,
+    input logic                               move_grant,
+    input logic                               copy_grant,
+    input logic                               ar_issue,
+    input logic                               copy_start,
+    input logic                               writeback_start,
+    input logic                               move_start,
+    input logic                               store_read,
+    input logic                               store_write,
+    input logic                               fault_load,
+    input logic                               clock_enable
 );
 
   localparam int unsigned NUM_TAGS = 2 ** META_TAG_W;
@@ -255,5 +271,49 @@ module bm_meta_cache_checker
       ctrl_flush_i |=> cache_ctrl_idle_o && !any_line_valid && !cache_mem_ar_valid_o
       && !cache_mem_aw_valid_o && !cache_mem_w_valid_o && cache_cli_rsp_valid_o == '0)
   else $error("flush left lines or started traffic");
+
+  // Unit clock gate
+  localparam int unsigned IDLE_CYCLES = 16;
+
+  logic quiet;
+
+  assign quiet = cli_cache_req_valid_i == '0 && !mem_cache_b_valid_i && !mem_cache_r_valid_i
+      && !ctrl_flush_i && cache_ctrl_idle_o;
+
+  a_gate_covers_intake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (|cli_cache_req_valid_i) || mem_cache_r_valid_i || mem_cache_b_valid_i || ctrl_flush_i
+      |-> clock_enable)
+  else $error("request, fill beat, B or flush with the clock gate closed");
+
+  a_gate_covers_decision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_open || s1_valid_q || fault_load |-> clock_enable)
+  else $error("decision stage or fault register loads with the clock gate closed");
+
+  a_gate_covers_pipeline :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_advance || s3_done || cache_cli_rsp_valid_o != '0 |-> clock_enable)
+  else $error("lookup pipeline moves with the clock gate closed");
+
+  a_gate_covers_rams :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_valid || move_grant || copy_grant || store_read || store_write |-> clock_enable)
+  else $error("data RAM or line store enabled with the clock gate closed");
+
+  a_gate_covers_memory :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_issue || cache_mem_ar_valid_o || copy_start || writeback_start || move_start
+      || cache_mem_aw_valid_o || cache_mem_w_valid_o |-> clock_enable)
+  else $error("fill or write-back moves with the clock gate closed");
+
+  /* verilator lint_off TICKCOUNT */
+  a_gate_closes_when_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet [* IDLE_CYCLES] |-> !clock_enable)
+  else $error("clock gate open after %0d quiet cycles", IDLE_CYCLES);
+  /* verilator lint_on TICKCOUNT */
+
+  c_gate_closes :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $fell(clock_enable));
 
 endmodule

@@ -5,12 +5,13 @@ module bm_tb_power_probe #(
 ) (
     input logic                  clk_i,
     input logic                  rst_ni,
-    // Clock gates of the units outside control. The request tracker and the metadata cache
-    // get ports of their own here once they have a gate.
+    // Clock gates of the units outside control. The request tracker gets a port of its own here
+    // once it has a gate.
     input logic                  pad_clock_enable_i,
     input logic                  mac_clock_enable_i,
     input logic                  mem_clock_enable_i,
     input logic                  ctr_clock_enable_i,
+    input logic                  cache_clock_enable_i,
     // AES stage enables
     input logic [PAD_STAGES-1:0] pad_stage_enable_i,
     input logic [MASK_CORES-1:0] mask_core_enable_i
@@ -26,6 +27,7 @@ module bm_tb_power_probe #(
     bm_tb_power_pkg::watch("u_mac_engine clock gate");
     bm_tb_power_pkg::watch("u_mem_port clock gate");
     bm_tb_power_pkg::watch("u_ctr_mgr clock gate");
+    bm_tb_power_pkg::watch("u_meta_cache clock gate");
   end
 
   // Inputs settle half a cycle before the edge that takes them, and an unknown enable counts
@@ -35,6 +37,7 @@ module bm_tb_power_probe #(
       if (mac_clock_enable_i !== 1'b0) bm_tb_power_pkg::enabled("u_mac_engine clock gate");
       if (mem_clock_enable_i !== 1'b0) bm_tb_power_pkg::enabled("u_mem_port clock gate");
       if (ctr_clock_enable_i !== 1'b0) bm_tb_power_pkg::enabled("u_ctr_mgr clock gate");
+      if (cache_clock_enable_i !== 1'b0) bm_tb_power_pkg::enabled("u_meta_cache clock gate");
       bm_tb_power_pkg::stage_sample(pad_active, PAD_STAGES, mask_active, MASK_CORES);
     end
   end
@@ -44,13 +47,14 @@ module bm_tb_power_probe #(
 endmodule
 
 bind bm_top bm_tb_power_probe u_tb_power_probe (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .pad_clock_enable_i(u_pad_engine.clock_enable),
-    .mac_clock_enable_i(u_mac_engine.clock_enable),
-    .mem_clock_enable_i(u_mem_port.clock_enable),
-    .ctr_clock_enable_i(u_ctr_mgr.clock_enable),
-    // u_req_tracker.clock_enable and u_meta_cache.clock_enable go here
-    .pad_stage_enable_i(u_pad_engine.stage_enable),
-    .mask_core_enable_i(u_mac_engine.u_mask.core_enable)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .pad_clock_enable_i  (u_pad_engine.clock_enable),
+    .mac_clock_enable_i  (u_mac_engine.clock_enable),
+    .mem_clock_enable_i  (u_mem_port.clock_enable),
+    .ctr_clock_enable_i  (u_ctr_mgr.clock_enable),
+    .cache_clock_enable_i(u_meta_cache.clock_enable),
+    // u_req_tracker.clock_enable goes here
+    .pad_stage_enable_i  (u_pad_engine.stage_enable),
+    .mask_core_enable_i  (u_mac_engine.u_mask.core_enable)
 );
