@@ -45,6 +45,88 @@ for the re-encryption sequencer). The slot travels with every counter lookup,
 pad, mask, tag and downstream read, so responses can come back out of order
 and still find their owner.
 
+Request tracker
+---------------
+
+``bm_req_tracker`` is the upstream AXI slave. It is split into an intake, a
+read side and a write side, with a thin wrapper that shares the counter
+manager, the pad engine, the MAC engine, the metadata cache and the memory
+port between the two sides and steers every response back by its check slot.
+
+The intake (``bm_trk_intake``) registers its AR and AW ready, classifies each
+request by its start address (protected, pass-through or refused by the
+burst rule or the metadata area) and allocates a read or write tracker in the
+handshake cycle. It also builds the request's dependency vector, one bit per
+older tracker it must wait for. A read depends only on older pending writes
+to its line, including an AW accepted in the same cycle, which is ordered
+first. A write depends on older pending reads and writes to its line. A
+dependency bit clears when the older tracker fires its event: a read's
+release (data, counter and stored tag all in) or a write's done (its
+downstream B, or an error that ends it without a downstream write). We
+release a read only with its counter and stored tag, not at its data,
+because a younger write must not change the counter or the MAC line while
+the read still has to check under the old ones. The protocol model found
+this case, and it is in the review table.
+
+A protected read with no dependency goes downstream in the cycle after its
+handshake. Its counter lookup, its pads (only for the beats it returns) and
+its tag mask are requested while the data is in flight, and its stored tag
+comes from its MAC line in the metadata cache. The ciphertext beats go into
+the read buffer and straight into the MAC multiplier. When everything but the
+data is in, the read is armed: in the cycle of its last downstream beat the
+read and pad buffers are read speculatively, the tag result comes in the next
+cycle, and the first plaintext beat is on ``s_axi`` R one cycle later. A read
+whose counter is (0, 0) was never written and returns zeros without a check.
+Pass-through reads stream straight to ``s_axi`` R. To keep them from ever
+blocking the downstream R channel behind a protected read that waits for a
+metadata fill, a pass-through read goes downstream only once every older read
+with its ID has finished upstream.
+
+A write collects its W beats and strobes in the write buffer. A full write
+increments its counter once its dependencies clear. A partial write first
+looks up the old counter, reads the old line into its own buffers (never
+through a read tracker, so reads cannot starve it), checks it, decrypts only
+the beats it keeps, merges, and then increments. The four new pads give the
+ciphertext, which is hashed on the MAC engine's generation port. The new tag
+is written into the MAC line in the cache, and only then do AW and W go
+downstream. The upstream B carries the downstream response. A minor at 127
+answers SLVERR and changes nothing, because page re-encryption is not built
+yet.
+
+Responses with one ID leave in request order. The read side keeps, for each
+read, the slot of the previous read with its ID and lets a read start its
+burst only once that one has finished. The write side does the same for B.
+
+Metadata cache
+--------------
+
+``bm_meta_cache`` holds counter blocks and MAC lines, 4-way, with 64-byte
+lines stored as four 128-bit rows in one RAM per way. Tags, valid and dirty
+bits sit in flops. A request goes through a short client queue, an
+arbitration stage and a decision stage that checks the tags, the eight miss
+registers and the eight-entry eviction buffer and updates all of them in the
+same cycle, so the next request always sees current tables. That choice
+removes the pipeline hazards that the cycle model found in the plan's
+three-stage lookup (two misses taking one way, a merge into a miss register
+being freed, a take-back in the cycle of the write-back). A hit then reads
+one row of one way, or reads and rewrites it for a masked write.
+
+A miss takes a miss register and a victim way at once. A dirty victim is
+copied into the eviction buffer first, and a miss whose victim is dirty
+waits for a free entry. Requests that hit a pending miss wait in a replay
+store and are replayed in order after the fill. A lookup that finds its line
+in the eviction buffer takes it back if its write has not been issued, and
+otherwise waits for the write's B, so a refill never reads stale memory and
+at most one write of a line is ever in flight.
+
+The counter manager prefetches ahead of sequential streams. A request whose
+MAC line follows the previous request's is a stream step, and each step
+prefetches the MAC line six ahead. The first stream step at line 16 or above
+of a page prefetches the next page's counter block. Without this, every
+eighth sequential read waited for a MAC-line fill and every page change for
+a counter-block fill, and sequential reads reached only about 64% of the
+port.
+
 Pad engine
 ----------
 
@@ -113,9 +195,7 @@ word 0 (the major) and the minor's word, one read when the minor sits in
 word 0. An increment also writes the word back with the minor plus one, and
 answers overflow without a change when the minor is 127. Several lookups are
 in flight at once. Increments to one counter block are serialized so that no
-update is lost and no lookup sees a stale minor. A lookup in the last quarter
-of a page prefetches the next page's counter block, which hides the counter
-miss at a page change for a sequential stream.
+update is lost and no lookup sees a stale minor. Its prefetching of sequential streams is described with the cache above.
 
 Control
 -------
