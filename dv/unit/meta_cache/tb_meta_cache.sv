@@ -128,7 +128,8 @@ module tb_meta_cache #(
     int unsigned quiet_cycles;
     waited = 0;
     quiet_cycles = 0;
-    while (quiet_cycles < 3) begin
+    // Twenty quiet cycles let the checker see the clock gate close after its sixteen
+    while (quiet_cycles < 20) begin
       @(negedge clk);
       #1;
       waited++;
