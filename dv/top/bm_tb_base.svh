@@ -44,6 +44,7 @@ localparam bit [11:0] REG_REGION_BASE_HI = 12'h024;
 localparam bit [11:0] REG_REGION_SIZE = 12'h028;
 localparam bit [11:0] REG_META_BASE_LO = 12'h030;
 localparam bit [11:0] REG_META_BASE_HI = 12'h034;
+localparam bit [11:0] REG_FAULT_INFO = 12'h048;
 localparam bit [31:0] ID_VALUE = 32'h424D_0100;
 
 function automatic line_t line_of(bit [39:0] addr);
@@ -108,6 +109,8 @@ class bm_tb_txn;
   int unsigned w_delay;
   bit aw_done;
   longint aw_cycle;
+  bit ar_done;
+  longint ar_cycle;
 
   function new(bit is_write = 0, bit [5:0] request_id = 0, bit [39:0] start = 0,
                bit [7:0] beats_minus_one = 3, bit [2:0] beat_size = 4,
@@ -392,6 +395,17 @@ class bm_tb_cfg;
   function bit is_ctr_line(line_t line);
     line_t first = line_of(meta_base + 40'(region_bytes() / 8));
     return line >= first && line < first + 34'(region_bytes() / 4096);
+  endfunction
+
+  // Node n of tree level k, levels 1 to depth() - 1
+  function line_t tree_line(int level, longint unsigned node);
+    bit [39:0] first = meta_base + 40'(region_bytes() / 8 + region_bytes() / 64);
+    for (int k = 1; k < level; k++) first += 40'((region_bytes() >> (12 + 3 * k)) * 64);
+    return line_of(first) + 34'(node);
+  endfunction
+
+  function longint unsigned page_of(line_t line);
+    return offset_lines(line) >> 6;
   endfunction
 
   // Data line of slot j of a MAC line, or line j of a counter block's page

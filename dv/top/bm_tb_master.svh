@@ -102,6 +102,8 @@ class bm_tb_master;
 
     // Address channels
     if (ar_fire) begin
+      ar_cur.ar_done = 1;
+      ar_cur.ar_cycle = cycle;
       ar_cur = null;
       vif.arvalid = 0;
     end

@@ -53,6 +53,8 @@ class bm_tb_memory;
   int unsigned latency_min = 80;
   int unsigned latency_max = 140;
   int unsigned engine_write_extra = 0;
+  int unsigned engine_read_extra = 0;
+  int unsigned line_write_extra[line_t];
   int unsigned ready_percent = 100;
   int unsigned valid_percent = 100;
 
@@ -70,6 +72,7 @@ class bm_tb_memory;
   bit eng_wr_busy[bit [7:0]];
   int unsigned meta_wr_out[line_t];
   int unsigned writebacks[line_t];
+  int unsigned fills[line_t];
   longint writeback_cycle[line_t];
 
   longint cycle;
@@ -82,6 +85,7 @@ class bm_tb_memory;
   bit b_fire;
   int unsigned reads_total;
   int unsigned writes_total;
+  int unsigned engine_writes_total;
   int unsigned errors;
 
   function new(virtual bm_tb_axi_if bus);
@@ -195,7 +199,7 @@ class bm_tb_memory;
     r.qos = vif.arqos;
     r.offer = ar_offer;
     r.accepted = cycle;
-    r.ready_at = cycle + longint'(draw_latency());
+    r.ready_at = cycle + longint'(draw_latency()) + (r.id[7] ? longint'(engine_read_extra) : 0);
     ar_seen = 0;
     if (read_inject.exists(line_of(r.addr))) begin
       r.resp = read_inject[line_of(r.addr)];
@@ -204,7 +208,11 @@ class bm_tb_memory;
     if (r.id[7]) begin
       if (eng_rd_busy.exists(r.id))
         fail($sformatf("engine read ID %h reused while outstanding", r.id));
+      if (meta_wr_out.exists(line_of(r.addr)) && meta_wr_out[line_of(r.addr)] > 0)
+        fail($sformatf(
+             "engine read of line %h while its engine write is outstanding", line_of(r.addr)));
       eng_rd_busy[r.id] = 1;
+      fills[line_of(r.addr)] = fills.exists(line_of(r.addr)) ? fills[line_of(r.addr)] + 1 : 1;
       engine_reads.push_back(r);
       if (engine_reads.size() > 512) void'(engine_reads.pop_front());
     end
@@ -232,6 +240,7 @@ class bm_tb_memory;
       if (meta_wr_out.exists(line_of(w.addr)) && meta_wr_out[line_of(w.addr)] > 0)
         fail($sformatf("second engine write to line %h while one is outstanding", line_of(w.addr)));
       meta_wr_out[line_of(w.addr)]++;
+      engine_writes_total++;
     end
     aw_q.push_back(w);
     // Beats that came ahead of their AW
@@ -262,7 +271,12 @@ class bm_tb_memory;
            ));
     if (last || w.data.size() == int'(w.len) + 1) begin
       void'(aw_q.pop_front());
-      w.ready_at = cycle + longint'(draw_latency()) + (w.id[7] ? longint'(engine_write_extra) : 0);
+      w.ready_at = cycle + longint'(draw_latency());
+      if (w.id[7]) begin
+        w.ready_at += longint'(engine_write_extra);
+        if (line_write_extra.exists(line_of(w.addr)))
+          w.ready_at += longint'(line_write_extra[line_of(w.addr)]);
+      end
       if (write_inject.exists(line_of(w.addr))) begin
         w.resp = write_inject[line_of(w.addr)];
         write_inject.delete(line_of(w.addr));

@@ -38,6 +38,14 @@ class bm_tb_scoreboard;
   bm_tb_req dn_wait[line_t][$];
   int unsigned searches;
 
+  // Metadata lines that a protected write since the last enable can have changed
+  bit meta_changeable[line_t];
+  int unsigned clean_checks;
+
+  // Accepted requests, kept while a test asks for them
+  bit keep_log;
+  bm_tb_req accepted_log[$];
+
   // Outstanding upstream requests
   bm_tb_req rd_q[64][$];
   bm_tb_req wr_q[64][$];
@@ -90,6 +98,7 @@ class bm_tb_scoreboard;
         last_ctr.delete();
         last_cipher.delete();
         dn_wait.delete();
+        meta_changeable.delete();
       end
       if (mode_next == MODE_BYPASS) sync_pending = 1;
       mode = mode_next;
@@ -167,6 +176,7 @@ class bm_tb_scoreboard;
     q.cls  = classify(q);
     q.line = line_of(q.addr);
     lines_of(q, lines);
+    if (keep_log) accepted_log.push_back(q);
     if (q.write) begin
       wr_q[q.id].push_back(q);
       w_order.push_back(q);
@@ -178,6 +188,7 @@ class bm_tb_scoreboard;
         q.ver = v;
         dn_wait[q.line].push_back(q);
         prot_inflight[q.line] = prot_inflight.exists(q.line) ? prot_inflight[q.line] + 1 : 1;
+        note_changeable(q.line);
       end else if (q.cls == REQ_PASS) begin
         foreach (lines[i]) begin
           line_t l = lines[i];
@@ -200,6 +211,23 @@ class bm_tb_scoreboard;
     end
   endfunction
 
+  // A write changes its counter block, its MAC line and the tree path above the block
+  function void note_changeable(line_t line);
+    longint unsigned node = cfg.page_of(line);
+    meta_changeable[cfg.mac_line(line)] = 1;
+    meta_changeable[cfg.ctr_line(line)] = 1;
+    for (int level = 1; level < cfg.depth(); level++) begin
+      node >>= 3;
+      meta_changeable[cfg.tree_line(level, node)] = 1;
+    end
+  endfunction
+
+  // Re-encryption gives every line of the page a new tag
+  function void note_reencrypted(line_t line);
+    line_t first = line & ~34'h3f;
+    for (int j = 0; j < 64; j += 8) meta_changeable[cfg.mac_line(first+34'(j))] = 1;
+  endfunction
+
   // Upstream monitor entry points
 
   function void up_w(bit [127:0] data, bit [15:0] strb, bit last);
@@ -217,6 +245,7 @@ class bm_tb_scoreboard;
       q.full_strobe = covers_line(q);
       if (q.cls == REQ_PROT) begin
         int unsigned minor = accepted_minor.exists(q.line) ? accepted_minor[q.line] : 0;
+        if (minor >= 127) note_reencrypted(q.line);
         if (overflow_is_error && minor >= 127) q.overflow = 1;
         else accepted_minor[q.line] = minor + 1;
       end
@@ -573,6 +602,14 @@ class bm_tb_scoreboard;
       check_own_attributes("engine write", w.addr, w.lock, w.cache, w.prot, w.qos);
       if (!engine_allowed)
         fail($sformatf("engine write of %h while the engine must be quiet", w.addr));
+      if (cfg.in_meta(w.addr)) begin
+        clean_checks++;
+        if (!meta_changeable.exists(line))
+          fail($sformatf(
+               "metadata line %h written back, but no write since the enable can have changed it",
+               line
+               ));
+      end
       if (!full)
         fail($sformatf("engine write of %h is not one whole line with all strobes", w.addr));
       else if (cfg.is_mac_line(line)) check_mac_line(line, beats_to_line(w));

@@ -568,34 +568,491 @@ class bm_tb_tests;
     read_all(lines);
   endtask
 
-  // A MAC line evicted again while its first write-back is still in flight
+  // Dirty MAC lines evicted by writes to fresh pages and read again while the memory holds
+  // their write-backs
   task r5();
-    line_t lines[$];
-    line_t mac;
+    line_t watched[$];
+    bit handled[line_t];
+    int unsigned stress;
+    int next_page = 64;
     env.protect();
-    footprint(lines, 1, 64);
-    mac = cfg.mac_line(lines[0]);
-    env.mem.engine_write_extra = 600;
-    for (int round = 0; round < 3; round++) begin
-      int after = -1;
-      send(write_line(lines[8*round], any_id()));
+
+    // One watched line per page, each on its own MAC line, whose write-backs are held
+    for (int i = 0; i < 6; i++) watched.push_back(cfg.region_line(64 * (4 * i) + 8 * i));
+    foreach (watched[i]) env.mem.line_write_extra[cfg.mac_line(watched[i])] = 1500;
+
+    for (int round = 0; round < 4; round++) begin
+      int unsigned reached_before = reached_in_flight;
+      handled.delete();
+      stress = 0;
+      foreach (watched[i]) send(write_line(watched[i], any_id()));
       env.wait_idle();
-      for (int i = 0; i < 4096 && after < 600; i++) begin
-        send(write_line(cfg.region_line(64 * (100 + round) + 8 * (i % 8) + 4096 * (i / 8)), any_id()
-             ));
-        if (after >= 0) after++;
-        else if (env.mem.meta_wr_out.exists(mac) && env.mem.meta_wr_out[mac] > 0) begin
-          after = 0;
-          send(write_line(lines[8*round+1], any_id()));
-          send(read_line(lines[8*round], any_id()));
+
+      // Two metadata lines or more per stress write, several times the largest cache
+      fork
+        while (stress < 2000 && handled.size() < watched.size()) begin
+          send(write_line(cfg.region_line(64 * next_page + (next_page * 9) % 64), any_id()), 8);
+          next_page++;
+          stress++;
+        end
+        while (stress < 2000 && handled.size() < watched.size()) begin
+          foreach (watched[i]) begin
+            line_t mac = cfg.mac_line(watched[i]);
+            if (!handled.exists(mac) && write_back_out(mac)) begin
+              automatic line_t line = watched[i];
+              handled[mac] = 1;
+              fork
+                reread_in_flight(line);
+              join_none
+            end
+          end
+          env.wait_cycles(1);
+        end
+      join
+      env.wait_idle();
+      env.wait_memory_quiet();
+      $display(
+          "r5 round %0d: %0d stress writes, %0d of %0d watched MAC lines read during their write-back",
+          round, stress, reached_in_flight - reached_before, watched.size());
+    end
+    env.mem.line_write_extra.delete();
+    read_all(watched);
+    env.check(reached_in_flight >= 16, "write-back in flight", $sformatf(
+              "%0d of 24 re-reads accepted while the MAC line's write-back was outstanding, fill %0d to %0d cycles after its B",
+              reached_in_flight,
+              refill_gap_min,
+              refill_gap_max
+              ));
+  endtask
+
+  int unsigned reached_in_flight;
+  int refill_gap_min = 1 << 30;
+  int refill_gap_max = -1;
+
+  function bit write_back_out(line_t line);
+    return env.mem.meta_wr_out.exists(line) && env.mem.meta_wr_out[line] > 0;
+  endfunction
+
+  // Read of a line whose MAC line is being written back, a write of its neighbour on the same MAC
+  // line and a read of that
+  task reread_in_flight(line_t line);
+    line_t mac = cfg.mac_line(line);
+    bm_tb_txn t = read_line(line, any_id());
+    longint b_cycle;
+    env.master.send(t);
+    env.master.send(write_line(line + 1, any_id()));
+    env.master.send(read_line(line + 1, any_id()));
+    while (!t.ar_done) env.wait_cycles(1);
+    if (!write_back_out(mac)) return;
+    reached_in_flight++;
+
+    // How long the fill waited after the B
+    while (write_back_out(mac)) env.wait_cycles(1);
+    b_cycle = env.cycle;
+    for (int waited = 0; waited < 3000; waited++) begin
+      foreach (env.mem.engine_reads[i]) begin
+        bm_tb_mem_read r = env.mem.engine_reads[i];
+        if (line_of(r.addr) == mac && r.offer >= t.ar_cycle) begin
+          int gap = int'(r.offer - b_cycle);
+          if (gap < refill_gap_min) refill_gap_min = gap;
+          if (gap > refill_gap_max) refill_gap_max = gap;
+          return;
         end
       end
-      env.wait_idle();
-      env.check(after >= 0, "write-back in flight", $sformatf(
-                "round %0d refilled MAC line %h during its write-back", round, mac));
+      env.wait_cycles(1);
     end
-    env.mem.engine_write_extra = 0;
+  endtask
+
+  // Metadata helpers
+
+  // One write on each of many fresh pages. The metadata they dirty is larger than the biggest
+  // cache, so every older line is evicted whatever the set mapping.
+  task flush_metadata(int first_page, int pages = 700);
+    for (int i = 0; i < pages; i++)
+      send(write_line(cfg.region_line(64 * (first_page + i) + (i * 9) % 64), any_id()));
+    env.wait_idle();
+    env.wait_memory_quiet();
+  endtask
+
+  function int unsigned fills_since(line_t line, longint first);
+    int unsigned count = 0;
+    foreach (env.mem.engine_reads[i])
+    if (line_of(env.mem.engine_reads[i].addr) == line && env.mem.engine_reads[i].offer >= first)
+      count++;
+    return count;
+  endfunction
+
+  function bm_tb_mem_read first_fill(line_t line, longint first);
+    foreach (env.mem.engine_reads[i])
+    if (line_of(env.mem.engine_reads[i].addr) == line && env.mem.engine_reads[i].offer >= first)
+      return env.mem.engine_reads[i];
+    return null;
+  endfunction
+
+  function bm_tb_req logged(bit write, line_t line);
+    foreach (env.sb.accepted_log[i])
+    if (env.sb.accepted_log[i].write == write && env.sb.accepted_log[i].line == line)
+      return env.sb.accepted_log[i];
+    return null;
+  endfunction
+
+  task check_no_fault(string name);
+    bit [31:0] info;
+    bit [31:0] events;
+    env.apb.read_ok(REG_FAULT_INFO, info);
+    env.apb.read_ok(REG_EVENTS, events);
+    env.check(!info[0] && !events[1], {name, ", no fault"}, $sformatf(
+              "FAULT_INFO %h EVENTS %h", info, events));
+  endtask
+
+  task fast_data_slow_metadata();
+    env.mem.latency_min = 20;
+    env.mem.latency_max = 20;
+    env.mem.engine_read_extra = 800;
+  endtask
+
+  task default_latency();
+    env.mem.latency_min = 80;
+    env.mem.latency_max = 140;
+    env.mem.engine_read_extra = 0;
+  endtask
+
+  // Read of A and a write of A right behind it, with the read's data back long before its counter
+  // (counter_slow) or its MAC line. In the second case the miss registers are kept busy with
+  // counter misses of other pages, so the MAC lookup waits for a free one.
+  task raw_release(bit counter_slow);
+    string name = counter_slow ? "raw_counter_after_release" : "raw_release_after_tag";
+    int unsigned reached = 0;
+    env.protect();
+
+    // Line 0 of the target page, a line on another MAC line of it, ten busy pages
+    for (int round = 0; round < 4; round++) begin
+      int page = 16 + 16 * round;
+      send(write_line(cfg.region_line(64 * page), any_id()));
+      send(write_line(cfg.region_line(64 * page + 40), any_id()));
+      for (int k = 0; k < 10; k++)
+      send(write_line(cfg.region_line(64 * (page + 1 + k) + 8 * (k % 8)), any_id()));
+    end
+    env.wait_idle();
+    flush_metadata(2000);
+
+    for (int round = 0; round < 4; round++) begin
+      int page = 16 + 16 * round;
+      line_t target = cfg.region_line(64 * page);
+      longint start;
+      bm_tb_txn write;
+      bm_tb_req read;
+      bm_tb_mem_read fill;
+
+      // Counter block on chip, MAC line not
+      if (!counter_slow) begin
+        send(read_line(target + 40, any_id()));
+        env.wait_idle();
+      end
+
+      fast_data_slow_metadata();
+      if (!counter_slow) begin
+        for (int k = 0; k < 10; k++)
+        send(read_line(cfg.region_line(64 * (page + 1 + k) + 8 * (k % 8)), any_id()));
+        env.wait_cycles(40);
+      end
+      env.sb.keep_log = 1;
+      env.sb.accepted_log.delete();
+      start = env.cycle;
+      env.master.send(read_line(target, any_id()));
+      write = write_line(target, any_id());
+      write.gap = 2;
+      env.master.send(write);
+      env.wait_idle();
+      env.sb.keep_log = 0;
+      default_latency();
+
+      // Did the data come back while the lookup was still waiting
+      read = logged(0, target);
+      if (counter_slow) begin
+        fill = first_fill(cfg.ctr_line(target), start);
+        if (read != null && read.dn_matched && fill != null && fill.last > read.dn_last) reached++;
+      end else begin
+        fill = first_fill(cfg.mac_line(target), start);
+        if (read != null && read.dn_matched && fill != null && fill.offer > read.dn_last &&
+            fills_since(
+                cfg.ctr_line(target), start
+            ) == 0)
+          reached++;
+      end
+
+      send(read_line(target, any_id()));
+      env.wait_idle();
+      check_no_fault($sformatf("%s round %0d", name, round));
+    end
+    env.check(reached >= 3, {name, " reached"}, $sformatf(
+              "%0d of 4 reads had their data before their %s",
+              reached,
+              counter_slow ? "counter block fill returned" : "MAC line fill was issued"
+              ));
+  endtask
+
+  // A read and a write of two lines on one missing MAC line, offered from four cycles apart
+  // one way to 35 cycles the other way, so that their lookups meet in the pipeline
+  task meta_back_to_back_miss();
+    int unsigned reached = 0;
+    int rounds = 40;
+    env.protect();
+    for (int r = 0; r < rounds; r++) begin
+      line_t first = cfg.region_line(64 * (3000 + 4 * r));
+      send(write_line(first + 16, any_id()));
+      send(write_line(first + 17, any_id()));
+      send(write_line(first + 48, any_id()));
+    end
+    env.wait_idle();
+    flush_metadata(5000);
+
+    for (int r = 0; r < rounds; r++) begin
+      line_t first = cfg.region_line(64 * (3000 + 4 * r));
+      line_t mac = cfg.mac_line(first + 16);
+      int offset = r - 4;
+      bm_tb_txn read = read_line(first + 16, any_id());
+      bm_tb_txn write = write_line(first + 17, any_id());
+      longint start;
+      int unsigned mac_fills;
+      int unsigned ctr_fills;
+
+      // Counter block on chip first in every other round
+      if (r % 2 == 0) begin
+        send(read_line(first + 48, any_id()));
+        env.wait_idle();
+      end
+      if (r % 3 == 2) write.fill(70);
+      if (offset >= 0) read.gap = offset;
+      else write.gap = -offset;
+      start = env.cycle;
+      env.master.send(write);
+      env.master.send(read);
+      env.wait_idle();
+      env.wait_memory_quiet();
+
+      mac_fills = fills_since(mac, start);
+      ctr_fills = fills_since(cfg.ctr_line(first), start);
+      if (mac_fills == 1) reached++;
+      env.check(mac_fills <= 1 && ctr_fills <= 1, "one fill per line", $sformatf(
+                "round %0d: MAC line %h filled %0d times, counter block %0d times",
+                r,
+                mac,
+                mac_fills,
+                ctr_fills
+                ));
+    end
+    env.check(reached >= 30, "MAC line missing", $sformatf(
+              "%0d of %0d rounds started with the MAC line off chip", reached, rounds));
+    for (int r = 0; r < rounds; r++) begin
+      line_t first = cfg.region_line(64 * (3000 + 4 * r));
+      send(read_line(first + 16, any_id()));
+      send(read_line(first + 17, any_id()));
+    end
+    env.wait_idle();
+  endtask
+
+  // Requests to the eight lines of a missing MAC line, one a cycle, timed around its fill
+  task meta_merge_during_fill();
+    int unsigned reached = 0;
+    int unsigned near_fill = 0;
+    int rounds = 20;
+    env.protect();
+    for (int r = 0; r < rounds; r++) begin
+      line_t first = cfg.region_line(64 * (4000 + 4 * r));
+      for (int j = 24; j < 32; j++) send(write_line(first + 34'(j), any_id()));
+      send(write_line(first + 56, any_id()));
+    end
+    env.wait_idle();
+    flush_metadata(6000);
+
+    for (int r = 0; r < rounds; r++) begin
+      line_t first = cfg.region_line(64 * (4000 + 4 * r));
+      line_t mac = cfg.mac_line(first + 24);
+      longint start;
+      bm_tb_mem_read fill;
+      bit near;
+
+      send(read_line(first + 56, any_id()));
+      env.wait_idle();
+
+      // Fixed latency, so the fill ends near cycle 80 of the round and the 14 requests
+      // slide across it from one round to the next
+      env.mem.latency_min = 60;
+      env.mem.latency_max = 60;
+      env.sb.keep_log = 1;
+      env.sb.accepted_log.delete();
+      start = env.cycle;
+      env.master.send(read_line(first + 24, any_id()));
+      env.wait_cycles(60 + r);
+      for (int k = 0; k < 14; k++) begin
+        int unsigned slot = 24 + (k + 1) % 8;
+        if (k == 5) env.master.send(write_line(first + 27, any_id()));
+        env.master.send(read_line(first + 34'(slot), any_id()));
+        env.wait_cycles(1);
+      end
+      env.wait_idle();
+      env.wait_memory_quiet();
+      env.sb.keep_log = 0;
+      default_latency();
+
+      fill = first_fill(mac, start);
+      if (fill != null) reached++;
+      near = 0;
+      if (fill != null)
+        foreach (env.sb.accepted_log[i]) begin
+          bm_tb_req q = env.sb.accepted_log[i];
+          if (cfg.mac_line(
+                  q.line
+              ) == mac && q.accept_cycle + 8 >= fill.last && q.accept_cycle <= fill.last + 4)
+            near = 1;
+        end
+      if (near) near_fill++;
+      env.check(fills_since(mac, start) <= 1, "one fill per line", $sformatf(
+                "round %0d: MAC line %h filled %0d times", r, mac, fills_since(mac, start)));
+    end
+    env.check(reached == rounds, "MAC line missing", $sformatf(
+              "%0d of %0d rounds filled the MAC line", reached, rounds));
+    env.check(near_fill >= rounds * 3 / 4, "requests at the fill", $sformatf(
+              "%0d of %0d rounds had a request accepted within 8 cycles of the fill's last beat",
+              near_fill,
+              rounds
+              ));
+    for (int r = 0; r < rounds; r++) begin
+      line_t first = cfg.region_line(64 * (4000 + 4 * r));
+      for (int j = 24; j < 32; j++) send(read_line(first + 34'(j), any_id()));
+    end
+    env.wait_idle();
+  endtask
+
+  // Lines written in an earlier session read as zero once their metadata is in memory
+  task new_session();
+    line_t lines[$];
+    env.protect();
+    footprint(lines, 700, 1, 2);
+    write_all(lines);
+    flush_metadata(1500);
+    env.disable_protection();
+    env.load_keys();
+    env.enable_protection();
+    lines.shuffle();
     read_all(lines);
+    check_no_fault("new_session");
+  endtask
+
+  // Tree level and node of a metadata line, level 0 for a counter block, -1 for a MAC line
+  function int tree_level(line_t line, output longint unsigned node);
+    node = 0;
+    if (cfg.is_mac_line(line)) return -1;
+    if (cfg.is_ctr_line(line)) begin
+      node = 64'(line - cfg.ctr_line(cfg.region_line(0)));
+      return 0;
+    end
+    for (int level = 1; level < cfg.depth(); level++)
+    if (line >= cfg.tree_line(
+            level, 0
+        ) && line < cfg.tree_line(
+            level, cfg.region_bytes() >> (12 + 3 * level)
+        )) begin
+      node = 64'(line - cfg.tree_line(level, 0));
+      return level;
+    end
+    return -2;
+  endfunction
+
+  function line_t child_line(int level, longint unsigned node, int child);
+    if (level == 1) return cfg.ctr_line(cfg.region_line(32'(64 * (8 * node + 64'(child)))));
+    return cfg.tree_line(level - 1, 8 * node + 64'(child));
+  endfunction
+
+  // Clean metadata is never written back
+  task clean_evict();
+    line_t old_lines[$];
+    line_t lines[$];
+    int unsigned engine_writes;
+    int unsigned writebacks_before[line_t];
+    int unsigned fills_before[line_t];
+    int unsigned delta[line_t];
+    int unsigned fills_seen = 0;
+    int unsigned writebacks_seen = 0;
+    int unsigned clean_before;
+    int unsigned over = 0;
+
+    // First session leaves ciphertext and metadata in memory on the even pages
+    env.protect();
+    footprint(old_lines, 700, 1, 2);
+    write_all(old_lines);
+    env.wait_memory_quiet();
+    env.disable_protection();
+    env.load_keys();
+    env.enable_protection();
+
+    // Reads only under fresh keys, nothing may be written back
+    footprint(lines, 700, 1, 2, 1);
+    engine_writes = env.mem.engine_writes_total;
+    for (int pass = 0; pass < 2; pass++) begin
+      lines.shuffle();
+      read_all(lines);
+    end
+    env.wait_memory_quiet();
+    env.check(env.mem.engine_writes_total == engine_writes, "read-only session", $sformatf(
+              "%0d metadata write-backs", env.mem.engine_writes_total - engine_writes));
+
+    // One line on each of 700 odd pages, then read three times over
+    write_all(lines);
+    env.wait_memory_quiet();
+    writebacks_before = env.mem.writebacks;
+    fills_before = env.mem.fills;
+    clean_before = env.sb.clean_checks;
+    for (int pass = 0; pass < 3; pass++) begin
+      lines.shuffle();
+      read_all(lines);
+    end
+    env.wait_memory_quiet();
+
+    foreach (env.mem.writebacks[line]) begin
+      delta[line] = env.mem.writebacks[line] -
+          (writebacks_before.exists(line) ? writebacks_before[line] : 0);
+      writebacks_seen += delta[line];
+    end
+    foreach (env.mem.fills[line])
+      if (cfg.is_mac_line(line) || cfg.is_ctr_line(line))
+        fills_seen += env.mem.fills[line] - (fills_before.exists(line) ? fills_before[line] : 0);
+
+    // Counter blocks and MAC lines at most once, a node once more for every child written back
+    foreach (delta[line]) begin
+      longint unsigned node;
+      int level = tree_level(line, node);
+      int unsigned allowed = 1;
+      if (level > 0)
+        for (int c = 0; c < 8; c++) begin
+          line_t child = child_line(level, node, c);
+          if (delta.exists(child)) allowed += delta[child];
+        end
+      if (delta[line] > allowed) begin
+        over++;
+        if (over <= 10)
+          $display(
+              "metadata line %h (level %0d) written back %0d times, at most %0d expected",
+              line,
+              level,
+              delta[line],
+              allowed
+          );
+      end
+    end
+    $display("clean_evict: %0d counter and MAC fills, %0d write-backs in the read passes",
+             fills_seen, writebacks_seen);
+    env.check(over == 0, "clean lines kept", $sformatf(
+              "%0d metadata lines written back more often than they can have changed", over));
+    env.check(fills_seen > 1024 + writebacks_seen, "clean evictions", $sformatf(
+              "%0d fills, at least %0d clean lines evicted",
+              fills_seen,
+              fills_seen - 1024 - writebacks_seen
+              ));
+    env.check(env.sb.clean_checks > clean_before || writebacks_seen == 0, "write-backs checked",
+              $sformatf(
+              "%0d engine writes of metadata lines checked", env.sb.clean_checks - clean_before));
   endtask
 
   // Leaving protection while metadata write-backs are still in flight
@@ -821,6 +1278,12 @@ class bm_tb_tests;
       "reset_traffic": reset_traffic();
       "r4": r4();
       "r5": r5();
+      "raw_release_after_tag": raw_release(0);
+      "raw_counter_after_release": raw_release(1);
+      "meta_back_to_back_miss": meta_back_to_back_miss();
+      "meta_merge_during_fill": meta_merge_during_fill();
+      "clean_evict": clean_evict();
+      "new_session": new_session();
       "r8": r8();
       "r10": r10();
       "r11": r11();
