@@ -3,7 +3,8 @@
 // register), and pass-through beats go straight from the memory port into the output register
 // in the gaps. A protected read whose last downstream beat arrives while it is armed reads its
 // first beat in that very cycle, before its tag result, and is dropped again if the result does
-// not follow in the next cycle.
+// not follow in the next cycle. Other bursts give way while an armed line is arriving, so that
+// they do not hold the stream when its last beat comes.
 module bm_trk_rresp
   import bm_pkg::*;
   import bm_trk_pkg::*;
@@ -55,6 +56,8 @@ module bm_trk_rresp
   localparam int unsigned BUF_DEPTH = N * BEATS_PER_LINE;
   localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS_PER_LINE - 1);
+  localparam int unsigned LOST_LIMIT = 64;
+  localparam int unsigned LOST_COUNT_W = $clog2(LOST_LIMIT + 1);
 
   typedef struct packed {
     logic [S_ID_W-1:0] id;
@@ -244,12 +247,53 @@ module bm_trk_rresp
   logic [READ_SLOT_W-1:0] issue_slot;
   logic [S_ID_W-1:0] issue_id;
 
+  // Armed line arriving from memory
+
+  logic line_beat;
+  logic armed_lead;
+  logic arriving_q;
+  logic [BEAT_W-1:0] arriving_beat_q;
+  logic arriving;
+  logic [BEAT_W-1:0] arriving_beat;
+  logic [BEAT_W-1:0] beats_to_come;
+
+  assign spec_slot_armed = armed_i[mem_data_r_i.slot[INDEX_W-1:0]];
+  assign line_beat = mem_data_r_valid_i && !mem_data_r_i.pass
+      && (mem_data_r_i.slot < CHK_SLOT_W'(N));
+  assign armed_lead = line_beat && spec_slot_armed && !mem_data_r_i.last;
+
+  // Memory never interleaves bursts, so the next last beat of a read line closes the line that
+  // set the flag.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arriving_q <= 1'b0;
+      arriving_beat_q <= '0;
+    end else if (line_beat) begin
+      arriving_q <= armed_lead || (arriving_q && !mem_data_r_i.last);
+      arriving_beat_q <= mem_data_r_i.beat;
+    end
+  end
+
+  assign arriving = (armed_lead || arriving_q) && !(line_beat && mem_data_r_i.last);
+  assign arriving_beat = line_beat ? mem_data_r_i.beat : arriving_beat_q;
+  assign beats_to_come = LAST_BEAT - arriving_beat;
+
+  // Burst start
+
+  logic path_free;
+  logic normal_overdue;
+  logic normal_fits;
+  logic normal_hold;
+  logic normal_lost;
+  logic [LOST_COUNT_W-1:0] lost_count_q;
+
+  assign path_free = !stream_active_q && !pass_active_q && s1_take && !pass_fire;
+
   // The spec read starts in the cycle of the last downstream beat. Beat 3 is written to the
   // buffer in that same cycle, so a burst that starts on beat 3 takes it from a bypass register.
-  assign spec_slot_armed = armed_i[mem_data_r_i.slot[INDEX_W-1:0]];
-  assign spec_go = !stream_active_q && !pass_active_q && s1_take && mem_data_r_valid_i
-      && !mem_data_r_i.pass && mem_data_r_i.last && (mem_data_r_i.resp == AXI_RESP_OKAY)
-      && (mem_data_r_i.slot < CHK_SLOT_W'(N)) && spec_slot_armed;
+  assign spec_go = path_free && mem_data_r_valid_i && !mem_data_r_i.pass && mem_data_r_i.last
+      && (mem_data_r_i.resp == AXI_RESP_OKAY) && (mem_data_r_i.slot < CHK_SLOT_W'(N))
+      && spec_slot_armed && !normal_overdue;
 
   bm_rr_arb #(
       .NUM_REQS(N)
@@ -263,8 +307,27 @@ module bm_trk_rresp
       .grant_valid_o(normal_valid)
   );
 
-  assign normal_go = !stream_active_q && !pass_active_q && s1_take && !spec_go && normal_valid
-      && !pass_fire;
+  // A normal burst holds the stream for len + 1 cycles, and the last beat of an arriving armed
+  // line is at least beats_to_come cycles away. We start a normal burst only if it ends before
+  // that beat, so that the armed read still finds the stream free for its early start.
+  assign normal_fits = len_i[normal_index] < AXI_LEN_W'(beats_to_come);
+  assign normal_hold = arriving && !normal_fits && !normal_overdue;
+  assign normal_go = path_free && normal_valid && !spec_go && !normal_hold;
+
+  // A train of armed lines can keep normal bursts out for as long as it lasts. Once normal
+  // bursts have lost LOST_LIMIT free cycles to early starts or holds, the next one goes first
+  // and one armed read falls back to the normal path.
+  assign normal_lost = path_free && normal_valid && !normal_go;
+  assign normal_overdue = normal_valid && (lost_count_q == LOST_COUNT_W'(LOST_LIMIT));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_count_q <= '0;
+    end else if (normal_go || normal_lost) begin
+      lost_count_q <= normal_go ? '0 : lost_count_q + 1'b1;
+    end
+  end
+
   assign first_go = spec_go || normal_go;
   assign first_index = spec_go ? mem_data_r_i.slot[INDEX_W-1:0] : normal_index;
 

@@ -4,7 +4,8 @@ module bm_req_tracker_checker
   import bm_trk_pkg::*;
 #(
     parameter int unsigned NUM_READ_TRACKERS = 32,
-    parameter int unsigned AGE_LIMIT = 100000
+    parameter int unsigned AGE_LIMIT = 100000,
+    parameter int unsigned LOST_BOUND = 128
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -293,6 +294,32 @@ module bm_req_tracker_checker
     write_age_bounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni) write_age[w] < AGE_LIMIT);
   end
+
+  // Normal bursts overtaken
+
+  // Early starts of armed reads and the hold for arriving armed lines may take a free R path
+  // from a waiting normal burst, but only a bounded number of times in a row. The R channel
+  // signals are reached by upward reference because the bind list does not carry them.
+  int unsigned normal_lost;
+  logic normal_waits;
+  logic normal_started;
+
+  assign normal_waits   = u_read.u_rresp.path_free && u_read.u_rresp.normal_valid;
+  assign normal_started = u_read.u_rresp.normal_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      normal_lost <= 0;
+    end else if (normal_started) begin
+      normal_lost <= 0;
+    end else if (normal_waits) begin
+      normal_lost <= normal_lost + 1;
+    end
+  end
+
+  normal_burst_not_starved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) normal_lost < LOST_BOUND)
+  else $error("normal burst lost %0d free cycles in a row", normal_lost);
 
   logic unused_checker;
   assign unused_checker = ^{s_axi_wvalid_i, s_axi_wready_o, s_axi_wlast_i, open_valid};
