@@ -199,3 +199,28 @@ Protocol model
        released. The held requests get SLVERR from their own lookups.
      - protocol model (rule 11); ``reenc_counter_block_tampered`` not
        written yet
+   * - M3
+     - In the plan's three-stage cache lookup, a miss in stage 2 writes a
+       way while a second lookup reads the old tags, and both misses take the
+       same way.
+     - high
+     - The decision stage checks tags, miss registers and the eviction
+       buffer and updates them in the same cycle, so every lookup sees
+       current tables.
+     - pipeline model (rule 20); ``meta_back_to_back_miss``; cache unit
+       testbench
+   * - M4
+     - A lookup merges into a miss register in the cycle the fill frees it,
+       and the request is never replayed.
+     - high
+     - As for M3, and a filled line cannot be victimized until its merged
+       requests have replayed.
+     - pipeline model (rules 21, 23); ``meta_merge_during_fill``
+   * - M5
+     - An eviction entry is taken back in the cycle its write-back is
+       issued, which leaves two writes of the line possible.
+     - high
+     - The line in the decision stage is never picked for write-back in
+       that cycle, and a take-back checks that the entry is unissued.
+     - pipeline model (rule 22); ``r5``; cache unit testbench
+

@@ -71,4 +71,62 @@ are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
+Figures of the default build (16 KiB metadata cache, 32 read trackers),
+measured against the testbench's memory model, whose read latency is uniform
+from 80 to 140 cycles (110 on average).
+
+| Target | Required | Measured | Make target (test) |
+| --- | --- | --- | --- |
+| added read latency with a counter hit, p99 over 10,000 random reads | at most 6 cycles | 6 cycles | `make test` (`latency`) |
+| sequential reads, share of the upstream peak | at least 80% | 85.8% | `make test` (`throughput`) |
+| enables outside control after 16 idle cycles | none | none of the watched enables (pad, MAC, memory port, counter manager and cache clock gates, every RAM enable) | `make test` (`idle`) |
+| AES stage-enable duty at 25% random load | at most 35% | 24.7% | `make test` (`aes_duty`) |
+| 360 MHz at the ASAP7 slow corner | no negative slack | synthesis estimate only, see below | `make synth` |
+
+Synthesis at 2,780 ps with the ASAP7 RVT slow-corner libraries:
+
+| Build | Cells | Worst setup slack (synthesis estimate) | Make target |
+| --- | --- | --- | --- |
+| whole default build | 272,235, of which 49,583 registers | +15 ps | `make synth` |
+| pad engine alone | 34,351 | +42 ps | `make synth-units` |
+| MAC engine alone | 78,960 | +20 ps | `make synth-units` |
+
+The default build uses 4 fakeram_256x128 macros (cache data, one per way),
+4 fakeregfile_128x64 (read data and pad buffers) and 10 fakeregfile_64x64
+(write-side buffers). Placement and routing (`make pnr`), equivalence of the
+routed netlist and the gate-level run have not been done yet, so the clock
+target is not yet signed off.
+
+The protocol models pass (`make model`, about five minutes, outside CI), and
+the tracker intake's ordering proofs pass (`make formal`, about two minutes:
+an unbounded proof of allocation and same-line dependencies, and a bounded
+proof of per-ID order at depth 14).
+
 ## Known issues
+
+- The integrity tree engine and the page re-encryption sequencer are not
+  built yet. Counter blocks are therefore filled from memory without
+  verification, so a replay of a whole line together with its tag and its
+  counter block is not detected, and a write that finds its minor at 127 is
+  answered SLVERR and changes nothing.
+- Without the tree's zero-entry rule, a second protected session reads the
+  counter blocks the first session left in memory and gets SLVERR where the
+  specification gives zeros (test `new_session`, listed in
+  `dv/known_failures.txt`).
+- A read with resident metadata that follows a same-ID read which missed its
+  metadata must wait for it, so in mixed traffic with 10% metadata misses the
+  added latency reaches 14 cycles at the 99th percentile against the target
+  of 6 (test `r12`, listed in `dv/known_failures.txt`). The target itself is
+  met where every read has a counter hit (`latency`).
+- Reads behind a pending write to their line wait for the write's downstream
+  response. Forwarding from the write buffer, which the specification
+  allows, is not built.
+- If the metadata cache answers a counter increment's own word write with an
+  error, the counter manager has already reported the increment as done. No
+  test reaches this case yet.
+- Line and branch coverage, the layout, equivalence checking and the
+  gate-level run are not set up yet. Uniform random traffic over a whole
+  64 MiB region (bounded by the 8 miss registers) is not measured yet.
+- 28 of the 30 mutants are drawn. The shares of the tree engine and the
+  sequencer follow with those units. Two rows are waived as equivalent, each
+  with its reason in `dv/mutants/mutants.tsv`.
