@@ -43,6 +43,7 @@ module bm_req_tracker_props
   logic [WRITE_SLOT_W-1:0] wr_alloc_slot;
   trk_req_t wr_alloc_req;
   trk_dep_t wr_alloc_dep;
+  logic intake_load;
 
   // Abstract read side: allocated, pending until released, finished upstream in ID order, freed
   logic [N-1:0] rd_valid_q;
@@ -158,8 +159,21 @@ module bm_req_tracker_props
       .wr_alloc_valid_o     (wr_alloc_valid),
       .wr_alloc_slot_o      (wr_alloc_slot),
       .wr_alloc_req_o       (wr_alloc_req),
-      .wr_alloc_dep_o       (wr_alloc_dep)
+      .wr_alloc_dep_o       (wr_alloc_dep),
+      .intake_load_o        (intake_load)
   );
+
+  // The unit clock gate may close whenever no intake register loads, so the ready outputs must
+  // hold in the cycle after such a cycle. Reset counts as a load.
+  logic intake_load_q;
+  logic arready_q;
+  logic awready_q;
+
+  always_ff @(posedge clk_i) begin
+    intake_load_q <= intake_load || !rst_ni;
+    arready_q <= s_axi_arready;
+    awready_q <= s_axi_awready;
+  end
 
   logic [  2:0] rd_alloc_index;
   logic [N-1:0] same_id_open;
@@ -306,6 +320,12 @@ module bm_req_tracker_props
       assert (wr_alloc_valid == (s_axi_awvalid_i && s_axi_awready));
       assert (!rd_alloc_valid || (rd_alloc_slot < READ_SLOT_W'(N)) && !rd_valid_q[rd_alloc_index]);
       assert (!wr_alloc_valid || !wr_valid_q[wr_alloc_slot]);
+
+      // ready held while the gate may be closed
+      if (past_valid_q && !intake_load_q) begin
+        assert (s_axi_arready == arready_q);
+        assert (s_axi_awready == awready_q);
+      end
 
       // same-line order
       if (rd_alloc_valid) begin

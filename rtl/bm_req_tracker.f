@@ -1,4 +1,5 @@
 rtl/bm_pkg.sv
+rtl/bm_clock_gate.sv
 rtl/bm_trk_pkg.sv
 rtl/bm_rr_arb.sv
 rtl/bm_fifo.sv

@@ -119,6 +119,18 @@ module bm_req_tracker
     return {2'b10, slot};
   endfunction
 
+  // Unit clock gate
+
+  logic clock_enable;
+  logic clk_gated;
+
+  bm_clock_gate u_clock_gate (
+      .clk_i        (clk_i),
+      .enable_i     (clock_enable),
+      .test_enable_i(1'b0),
+      .clk_o        (clk_gated)
+  );
+
   // Intake
 
   logic rd_alloc_valid;
@@ -143,11 +155,12 @@ module bm_req_tracker
   logic [READ_SLOT_W-1:0] rd_done_slot;
   logic [S_ID_W-1:0] rd_done_id;
   logic rd_idle;
+  logic intake_load;
 
   bm_trk_intake #(
       .NUM_READ_TRACKERS(NUM_READ_TRACKERS)
   ) u_intake (
-      .clk_i                (clk_i),
+      .clk_i                (clk_gated),
       .rst_ni               (rst_ni),
       .s_axi_awvalid_i      (s_axi_awvalid_i),
       .s_axi_awready_o      (s_axi_awready_o),
@@ -193,7 +206,8 @@ module bm_req_tracker
       .wr_alloc_valid_o     (wr_alloc_valid),
       .wr_alloc_slot_o      (wr_alloc_slot),
       .wr_alloc_req_o       (wr_alloc_req),
-      .wr_alloc_dep_o       (wr_alloc_dep)
+      .wr_alloc_dep_o       (wr_alloc_dep),
+      .intake_load_o        (intake_load)
   );
 
   // Service requests of both sides
@@ -226,7 +240,7 @@ module bm_req_tracker
   bm_trk_read #(
       .NUM_READ_TRACKERS(NUM_READ_TRACKERS)
   ) u_read (
-      .clk_i(clk_i),
+      .clk_i(clk_gated),
       .rst_ni(rst_ni),
       .cfg_i(cfg_i),
       .rd_alloc_valid_i(rd_alloc_valid),
@@ -289,7 +303,7 @@ module bm_req_tracker
   // Write side
 
   bm_trk_write u_write (
-      .clk_i(clk_i),
+      .clk_i(clk_gated),
       .rst_ni(rst_ni),
       .cfg_i(cfg_i),
       .s_axi_wvalid_i(s_axi_wvalid_i),
@@ -374,6 +388,7 @@ module bm_req_tracker
   logic [NUM_SHARED-1:0][1:0] share_grant;
   logic [NUM_SHARED-1:0] share_index;
   logic [NUM_SHARED-1:0] share_grant_valid;
+  logic [NUM_SHARED-1:0] share_hold;
 
   assign share_valid[SHARE_CTR]   = ctr_valid;
   assign share_valid[SHARE_PAD]   = pad_valid;
@@ -391,12 +406,13 @@ module bm_req_tracker
     logic [1:0] request;
 
     assign held = hold_q && share_valid[i][hold_index_q];
+    assign share_hold[i] = hold_q;
     assign request = held ? 2'b01 << hold_index_q : share_valid[i];
 
     bm_rr_arb #(
         .NUM_REQS(2)
     ) u_arb (
-        .clk_i        (clk_i),
+        .clk_i        (clk_gated),
         .rst_ni       (rst_ni),
         .req_i        (request),
         .advance_i    (share_taken[i]),
@@ -405,7 +421,7 @@ module bm_req_tracker
         .grant_valid_o(share_grant_valid[i])
     );
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge clk_gated or negedge rst_ni) begin
       if (!rst_ni) begin
         hold_q <= 1'b0;
         hold_index_q <= 1'b0;
@@ -463,7 +479,7 @@ module bm_req_tracker
   logic fault_valid_q;
   fault_t fault_q;
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (rd_alloc_valid) begin
       slot_id_q[chk_slot_t'(rd_alloc_slot)] <= rd_alloc_req.id;
     end
@@ -472,7 +488,7 @@ module bm_req_tracker
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_protected_q <= '0;
     end else if (rd_alloc_valid || wr_alloc_valid) begin
@@ -509,7 +525,7 @@ module bm_req_tracker
         wr_active_line[WRITE_SLOT_W'(fault_slot)];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_valid_q <= 1'b0;
     end else if (fault_valid_q || tag_fault || read_fault || write_fault) begin
@@ -517,7 +533,7 @@ module bm_req_tracker
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (tag_fault || read_fault || write_fault) begin
       fault_q.fault_type <= fault_type;
       fault_q.addr <= {fault_line, LINE_OFFSET_W'(0)};
@@ -533,5 +549,15 @@ module bm_req_tracker
 
   // A write tracker stays busy until its B has left
   assign trk_ctrl_idle_o = rd_idle && (&wr_free) && !wr_alloc_valid;
+
+  // The B of a freed write tracker and the requests that a fail left behind still wait in their
+  // output registers, so every valid output keeps the clock running until it is taken.
+  assign clock_enable = s_axi_arvalid_i || s_axi_awvalid_i || s_axi_wvalid_i || intake_load
+      || !trk_ctrl_idle_o || s_axi_bvalid_o || ctr_trk_valid_i || pad_trk_valid_i
+      || mac_trk_result_valid_i || mac_trk_gen_valid_i || cache_trk_rsp_valid_i
+      || mem_data_r_valid_i || mem_trk_b_valid_i || trk_ctr_valid_o || trk_pad_valid_o
+      || trk_mac_open_valid_o || trk_mac_mask_valid_o || trk_mac_tag_valid_o || trk_mac_gen_valid_o
+      || trk_cache_req_valid_o || trk_mem_ar_valid_o || trk_mem_aw_valid_o || trk_mem_w_valid_o
+      || (share_hold != '0) || fault_valid_q;
 
 endmodule

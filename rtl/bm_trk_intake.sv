@@ -58,7 +58,9 @@ module bm_trk_intake
     output logic                                wr_alloc_valid_o,
     output logic       [      WRITE_SLOT_W-1:0] wr_alloc_slot_o,
     output trk_req_t                            wr_alloc_req_o,
-    output trk_dep_t                            wr_alloc_dep_o
+    output trk_dep_t                            wr_alloc_dep_o,
+    // some register of the intake loads in this cycle
+    output logic                                intake_load_o
 );
 
   localparam int unsigned NUM_IDS = 2 ** S_ID_W;
@@ -95,10 +97,14 @@ module bm_trk_intake
   end
 
   // The end of the metadata area is held from the enable on, so the AR path only compares.
+  logic meta_end_load;
+
+  assign meta_end_load = cfg_i.protect != meta_end_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       meta_end_valid_q <= 1'b0;
-    end else if (cfg_i.protect != meta_end_valid_q) begin
+    end else if (meta_end_load) begin
       meta_end_valid_q <= cfg_i.protect;
     end
   end
@@ -179,6 +185,9 @@ module bm_trk_intake
   logic [NUM_WRITE_TRACKERS-1:0] wr_take;
   logic arready_q;
   logic awready_q;
+  logic arready_next;
+  logic awready_next;
+  logic ready_load;
   logic ar_fire;
   logic aw_fire;
 
@@ -201,16 +210,21 @@ module bm_trk_intake
   assign wr_take = aw_fire ? (NUM_WRITE_TRACKERS'(1) << wr_slot) : '0;
 
   // Registered ready: a tracker stays free for the next cycle. Frees of this cycle only count
-  // from the next one on.
+  // from the next one on. The ready flops load only on a change, and that change also opens the
+  // unit clock gate, so a new accept or region setting still reaches them while the unit idles.
+  assign arready_next = ctrl_trk_accept_i && (meta_end_valid_q || !cfg_i.protect)
+      && |(rd_usable & ~rd_take);
+  assign awready_next = ctrl_trk_accept_i && (meta_end_valid_q || !cfg_i.protect)
+      && |(wr_free_i & ~wr_take);
+  assign ready_load = (arready_next != arready_q) || (awready_next != awready_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arready_q <= 1'b0;
       awready_q <= 1'b0;
-    end else begin
-      arready_q <= ctrl_trk_accept_i && (meta_end_valid_q || !cfg_i.protect)
-          && |(rd_usable & ~rd_take);
-      awready_q <= ctrl_trk_accept_i && (meta_end_valid_q || !cfg_i.protect)
-          && |(wr_free_i & ~wr_take);
+    end else if (ready_load) begin
+      arready_q <= arready_next;
+      awready_q <= awready_next;
     end
   end
 
@@ -274,6 +288,8 @@ module bm_trk_intake
   assign rd_alloc_pred_valid_o = tail_valid_q[s_axi_arid_i]
       && !(tail_done && (rd_done_id_i == s_axi_arid_i));
   assign rd_alloc_pred_slot_o = tail_slot_q[s_axi_arid_i];
+
+  assign intake_load_o = meta_end_load || ready_load || ar_fire || tail_done;
 
   logic unused_intake;
   assign unused_intake = ^{cfg_i.mac_base_line, cfg_i.ctr_base_line,

@@ -277,7 +277,7 @@ module bm_trk_read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctr_out_valid_q <= 1'b0;
-    end else if (!ctr_out_valid_q || rd_ctr_ready_i) begin
+    end else if (ctr_take || (ctr_out_valid_q && rd_ctr_ready_i)) begin
       ctr_out_valid_q <= ctr_take;
     end
   end
@@ -331,7 +331,7 @@ module bm_trk_read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cache_out_valid_q <= 1'b0;
-    end else if (!cache_out_valid_q || rd_cache_req_ready_i) begin
+    end else if (tag_take || (cache_out_valid_q && rd_cache_req_ready_i)) begin
       cache_out_valid_q <= tag_take;
     end
   end
@@ -433,7 +433,7 @@ module bm_trk_read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_out_valid_q <= 1'b0;
-    end else if (!mask_out_valid_q || rd_mac_mask_ready_i) begin
+    end else if (mask_take || (mask_out_valid_q && rd_mac_mask_ready_i)) begin
       mask_out_valid_q <= mask_take;
     end
   end
@@ -496,7 +496,7 @@ module bm_trk_read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pad_out_valid_q <= 1'b0;
-    end else if (!pad_out_valid_q || rd_pad_ready_i) begin
+    end else if (pad_take || (pad_out_valid_q && rd_pad_ready_i)) begin
       pad_out_valid_q <= pad_take;
     end
   end

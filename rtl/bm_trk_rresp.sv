@@ -145,7 +145,7 @@ module bm_trk_rresp
       out_valid_q  <= 1'b0;
       skid_valid_q <= 1'b0;
     end else begin
-      if (!out_valid_q || out_fire) begin
+      if (out_fire || (!out_valid_q && (skid_valid_q || out_in_valid))) begin
         out_valid_q <= skid_valid_q || out_in_valid;
       end
       if (skid_valid_q) begin
@@ -418,7 +418,7 @@ module bm_trk_rresp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
-    end else if (s1_take) begin
+    end else if (s1_take && (s1_valid_q || issue)) begin
       s1_valid_q <= issue;
     end
   end

@@ -43,7 +43,7 @@ module bm_trk_wpick #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-    end else if (out_free) begin
+    end else if (load || (out_valid_q && out_ready_i)) begin
       out_valid_q <= load;
     end
   end

@@ -914,7 +914,7 @@ module bm_trk_write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_out_valid_q <= 1'b0;
-    end else if (tag_pick_ready) begin
+    end else if (tag_out_load || (tag_out_valid_q && cache_wr_req_ready_i)) begin
       tag_out_valid_q <= tag_pick_valid;
     end
   end

@@ -48,7 +48,7 @@ module bm_req_tracker_checker
     input line_addr_t [NUM_WRITE_TRACKERS-1:0] wr_active_line,
     input logic                                rd_done_valid,
     input logic       [       READ_SLOT_W-1:0] rd_done_slot,
-    input logic       [NUM_WRITE_TRACKERS-1:0] rd_dep_q          [NUM_READ_TRACKERS],
+    input logic       [NUM_WRITE_TRACKERS-1:0] rd_dep_q              [NUM_READ_TRACKERS],
     // services
     input logic                                trk_ctr_valid_o,
     input ctr_req_t                            trk_ctr_req_o,
@@ -57,7 +57,23 @@ module bm_req_tracker_checker
     input dn_ar_t                              trk_mem_ar_o,
     input logic                                mem_trk_ar_ready_i,
     input logic       [                   1:0] tag_valid,
-    input logic       [                   1:0] open_valid
+    input logic       [                   1:0] open_valid,
+    // clock gate
+    input logic                                ctr_trk_valid_i,
+    input logic                                pad_trk_valid_i,
+    input logic                                mac_trk_result_valid_i,
+    input logic                                mac_trk_gen_valid_i,
+    input logic                                cache_trk_rsp_valid_i,
+    input logic                                mem_data_r_valid_i,
+    input logic                                mem_trk_b_valid_i,
+    input logic                                trk_ctrl_idle_o,
+    input cfg_t                                cfg_i,
+    input logic                                ctrl_trk_accept_i,
+    input logic                                fault_valid_q,
+    input logic                                tag_fault,
+    input logic                                read_fault,
+    input logic                                write_fault,
+    input logic                                clock_enable
 );
 
   localparam int unsigned NUM_IDS = 2 ** S_ID_W;
@@ -320,6 +336,83 @@ module bm_req_tracker_checker
   normal_burst_not_starved :
   assert property (@(posedge clk_i) disable iff (!rst_ni) normal_lost < LOST_BOUND)
   else $error("normal burst lost %0d free cycles in a row", normal_lost);
+
+  // Unit clock gate
+
+  localparam int unsigned IDLE_CYCLES = 16;
+
+  logic read_request_load;
+  logic write_request_load;
+  logic read_stream_load;
+  logic write_data_load;
+  logic accept_q;
+  cfg_t cfg_q;
+  logic quiet;
+
+  assign read_request_load = u_read.ctr_take || u_read.tag_take || u_read.mask_take
+      || u_read.pad_take || u_read.ctr_out_valid_q || u_read.cache_out_valid_q
+      || u_read.mask_out_valid_q || u_read.pad_out_valid_q || u_read.open_valid_q
+      || u_read.tag_fwd_valid_q;
+
+  assign write_request_load = (u_write.ctr_take != '0) || (u_write.pad_take != '0)
+      || (u_write.open_take != '0) || (u_write.mask_take != '0) || (u_write.cache_take != '0)
+      || (u_write.ar_take != '0) || (u_write.job_take != '0) || (u_write.aw_take != '0)
+      || (u_write.b_take != '0) || u_write.tag_pick_valid || u_write.tag_out_valid_q
+      || u_write.tag_valid_q || u_write.job_valid;
+
+  assign read_stream_load = u_read.u_rresp.issue || u_read.u_rresp.s1_valid_q
+      || u_read.u_rresp.out_valid_q || u_read.u_rresp.skid_valid_q
+      || u_read.u_rresp.stream_active_q || u_read.u_rresp.pass_active_q
+      || u_read.u_rresp.data_write || u_read.u_rresp.pad_write || u_read.u_rresp.line_beat;
+
+  assign write_data_load = u_write.u_wdata.w_push || u_write.u_wdata.beat_take
+      || u_write.u_wdata.row_write || u_write.u_wdata.old_write || u_write.u_wdata.pad_write
+      || u_write.u_wdata.cipher_issue || u_write.u_wdata.cipher_valid_q || u_write.u_wdata.w_read
+      || u_write.u_wdata.out_valid_q || u_write.u_wdata.wready_q != u_write.u_wdata.wready_next;
+
+  gate_covers_allocation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_alloc_valid || wr_alloc_valid || u_intake.ready_load || u_intake.meta_end_load
+      || u_intake.tail_done |-> clock_enable);
+
+  gate_covers_trackers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_read.valid_q != '0 || wr_free != '1 |-> clock_enable);
+
+  gate_covers_requests :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_request_load || write_request_load || trk_ctr_valid_o || trk_mem_ar_valid_o
+      |-> clock_enable);
+
+  gate_covers_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_stream_load || write_data_load || r_fire || b_fire || s_axi_bvalid_o |-> clock_enable);
+
+  gate_covers_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fault_valid_q || tag_fault || read_fault || write_fault |-> clock_enable);
+
+  // A write tracker is free once its B sits in the output register, so a B that waits for
+  // BREADY keeps the unit busy although control already sees it idle. A new accept or region
+  // setting opens the gate for one cycle to load the ready flops.
+  assign quiet = !s_axi_arvalid_i && !s_axi_awvalid_i && !s_axi_wvalid_i && !ctr_trk_valid_i
+      && !pad_trk_valid_i && !mac_trk_result_valid_i && !mac_trk_gen_valid_i
+      && !cache_trk_rsp_valid_i && !mem_data_r_valid_i && !mem_trk_b_valid_i && trk_ctrl_idle_o
+      && !s_axi_bvalid_o && ctrl_trk_accept_i == accept_q && cfg_i == cfg_q;
+
+  always_ff @(posedge clk_i) begin
+    accept_q <= ctrl_trk_accept_i;
+    cfg_q <= cfg_i;
+  end
+
+  /* verilator lint_off TICKCOUNT */
+  gate_closes_when_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet [* IDLE_CYCLES] |-> !clock_enable)
+  else $error("tracker clock gate open after %0d quiet cycles", IDLE_CYCLES);
+  /* verilator lint_on TICKCOUNT */
+
+  gate_closes :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $fell(clock_enable));
 
   logic unused_checker;
   assign unused_checker = ^{s_axi_wvalid_i, s_axi_wready_o, s_axi_wlast_i, open_valid};

@@ -5,8 +5,8 @@ module bm_tb_power_probe #(
 ) (
     input logic                  clk_i,
     input logic                  rst_ni,
-    // Clock gates of the units outside control. The request tracker gets a port of its own here
-    // once it has a gate.
+    // Clock gates of the units outside control
+    input logic                  trk_clock_enable_i,
     input logic                  pad_clock_enable_i,
     input logic                  mac_clock_enable_i,
     input logic                  mem_clock_enable_i,
@@ -23,6 +23,7 @@ module bm_tb_power_probe #(
   assign mask_active = $countones(mask_core_enable_i);
 
   initial begin
+    bm_tb_power_pkg::watch("u_req_tracker clock gate");
     bm_tb_power_pkg::watch("u_pad_engine clock gate");
     bm_tb_power_pkg::watch("u_mac_engine clock gate");
     bm_tb_power_pkg::watch("u_mem_port clock gate");
@@ -33,6 +34,7 @@ module bm_tb_power_probe #(
   // Inputs settle half a cycle before the edge that takes them, and an unknown enable counts
   always @(negedge clk_i) begin
     if (rst_ni === 1'b1) begin
+      if (trk_clock_enable_i !== 1'b0) bm_tb_power_pkg::enabled("u_req_tracker clock gate");
       if (pad_clock_enable_i !== 1'b0) bm_tb_power_pkg::enabled("u_pad_engine clock gate");
       if (mac_clock_enable_i !== 1'b0) bm_tb_power_pkg::enabled("u_mac_engine clock gate");
       if (mem_clock_enable_i !== 1'b0) bm_tb_power_pkg::enabled("u_mem_port clock gate");
@@ -49,12 +51,12 @@ endmodule
 bind bm_top bm_tb_power_probe u_tb_power_probe (
     .clk_i               (clk_i),
     .rst_ni              (rst_n),
+    .trk_clock_enable_i  (u_req_tracker.clock_enable),
     .pad_clock_enable_i  (u_pad_engine.clock_enable),
     .mac_clock_enable_i  (u_mac_engine.clock_enable),
     .mem_clock_enable_i  (u_mem_port.clock_enable),
     .ctr_clock_enable_i  (u_ctr_mgr.clock_enable),
     .cache_clock_enable_i(u_meta_cache.clock_enable),
-    // u_req_tracker.clock_enable goes here
     .pad_stage_enable_i  (u_pad_engine.stage_enable),
     .mask_core_enable_i  (u_mac_engine.u_mask.core_enable)
 );
