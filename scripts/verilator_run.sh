@@ -1,6 +1,12 @@
 #!/usr/bin/env bash
-# Builds and runs one testbench in Verilator: verilator_run.sh BUILD_DIR TOP SEED FILE_LIST [C_FILES..] [-- ARGS..]
+# Builds and runs one testbench in Verilator: verilator_run.sh [--build-only] BUILD_DIR TOP SEED FILE_LIST [C_FILES..] [-- ARGS..]
 set -euo pipefail
+
+build_only=0
+if [[ ${1:-} == --build-only ]]; then
+  build_only=1
+  shift
+fi
 
 build_dir=$1
 top=$2
@@ -28,7 +34,8 @@ done
 
 svdpi_dir=$(verilator --getenv VERILATOR_ROOT)/include/vltstd
 rm -rf "$build_dir"
-verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j 2 \
+verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j "${BUILD_THREADS:-2}" \
   -f "$file_list" "${c_files[@]}" --top-module "$top" -Mdir "$build_dir" \
   -CFLAGS "-O1 -I$svdpi_dir" -LDFLAGS -lcrypto "${build_args[@]}"
+[[ $build_only -eq 1 ]] && exit 0
 "$build_dir/V$top" +verilator+seed+"$seed" "${run_args[@]}"
