@@ -60,11 +60,14 @@ make lint test elab      # what CI runs, with make mutants
 make model               # protocol models (rumur), outside CI
 make synth-units         # synthesis of the pad and MAC engines
 make synth               # synthesis of the default build
+make formal              # tracker intake proofs (SymbiYosys), outside CI
 ```
 
 `make test` is the test command. It runs every unit testbench in the
 simulator on fixed seeds and in Verilator, then the top-level tests of
-`dv/top/tests.txt`, and ends with a line "N passed, M failed". CI runs
+`dv/top/tests.txt` in the simulator and those of `dv/top/verilator_tests.txt`
+in Verilator, in parallel, and ends with a line "N passed, M failed". Runs
+listed in `dv/known_failures.txt` are reported as known and do not fail it. CI runs
 `.ci/run`, which installs the Debian packages it needs and then calls
 `make lint test elab mutants`. The tools behind each step and their versions
 are listed in [tools/README.rst](tools/README.rst).
