@@ -82,7 +82,7 @@ from 80 to 140 cycles (110 on average).
 | --- | --- | --- | --- |
 | added read latency with a counter hit, p99 over 10,000 random reads | at most 6 cycles | 6 cycles | `make test` (`latency`) |
 | sequential reads, share of the upstream peak | at least 80% | 85.8% | `make test` (`throughput`) |
-| enables outside control after 16 idle cycles | none | none of the watched enables (pad, MAC, memory port, counter manager and cache clock gates, every RAM enable) | `make test` (`idle`) |
+| enables outside control after 16 idle cycles | none | none of the 20 watched enables (the clock gates of the tracker, counter manager, pad engine, MAC engine, cache and memory port, and every RAM enable) | `make test` (`idle`) |
 | AES stage-enable duty at 25% random load | at most 35% | 24.7% | `make test` (`aes_duty`) |
 | 360 MHz at the ASAP7 slow corner | no negative slack | synthesis estimate only, see below | `make synth` |
 
@@ -90,7 +90,7 @@ Synthesis at 2,780 ps with the ASAP7 RVT slow-corner libraries:
 
 | Build | Cells | Worst setup slack (synthesis estimate) | Make target |
 | --- | --- | --- | --- |
-| whole default build | 272,235, of which 49,583 registers | +15 ps | `make synth` |
+| whole default build | 273,717, of which 49,688 registers | +105 ps | `make synth` |
 | pad engine alone | 34,351 | +42 ps | `make synth-units` |
 | MAC engine alone | 78,960 | +20 ps | `make synth-units` |
 
