@@ -131,5 +131,6 @@ proof of per-ID order at depth 14).
   gate-level run are not set up yet. Uniform random traffic over a whole
   64 MiB region (bounded by the 8 miss registers) is not measured yet.
 - 28 of the 30 mutants are drawn. The shares of the tree engine and the
-  sequencer follow with those units. Two rows are waived as equivalent, each
-  with its reason in `dv/mutants/mutants.tsv`.
+  sequencer follow with those units. Three rows are waived as equivalent,
+  each with its reason in `dv/mutants/mutants.tsv`, one more than the two
+  that are allowed. The third (M018) still needs an equivalence proof.
