@@ -464,15 +464,17 @@ module bm_req_tracker
   assign trk_mem_ar_valid_o = rd_ar_valid || wr_ar_valid;
   assign trk_mem_ar_o = rd_ar_valid ? rd_ar : wr_ar;
 
-  // Fault events. The upstream ID and class of every slot are kept from its allocation, and the
-  // line address comes from the side that owns the slot. A tag mismatch wins over a data error
-  // in the same cycle, and the other event is dropped, which control would count as lost anyway.
+  // Fault events. The upstream ID of every slot and the class of every write are kept from
+  // allocation, and the line address comes from the side that owns the slot. A tag mismatch wins
+  // over a data error in the same cycle, and the other event is dropped, which control would
+  // count as lost anyway.
 
   logic [NUM_CHK_SLOTS-1:0][S_ID_W-1:0] slot_id_q;
-  logic [NUM_CHK_SLOTS-1:0] slot_protected_q;
+  logic [NUM_WRITE_TRACKERS-1:0] write_protected_q;
   logic tag_fault;
   logic read_fault;
   logic write_fault;
+  logic fault_now;
   chk_slot_t fault_slot;
   line_addr_t fault_line;
   fault_type_e fault_type;
@@ -490,14 +492,9 @@ module bm_req_tracker
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_protected_q <= '0;
-    end else if (rd_alloc_valid || wr_alloc_valid) begin
-      if (rd_alloc_valid) begin
-        slot_protected_q[chk_slot_t'(rd_alloc_slot)] <= rd_alloc_req.kind == TRK_PROTECTED;
-      end
-      if (wr_alloc_valid) begin
-        slot_protected_q[write_chk_slot(wr_alloc_slot)] <= wr_alloc_req.kind == TRK_PROTECTED;
-      end
+      write_protected_q <= '0;
+    end else if (wr_alloc_valid) begin
+      write_protected_q[wr_alloc_slot] <= wr_alloc_req.kind == TRK_PROTECTED;
     end
   end
 
@@ -506,9 +503,8 @@ module bm_req_tracker
   assign read_fault = mem_data_r_valid_i && mem_data_r_i.last && !mem_data_r_i.pass
       && mem_data_r_i.resp != AXI_RESP_OKAY;
   assign write_fault = mem_trk_b_valid_i && mem_trk_b_i.resp != AXI_RESP_OKAY
-      && slot_protected_q[write_chk_slot(
-      mem_trk_b_i.slot
-  )];
+      && write_protected_q[mem_trk_b_i.slot];
+  assign fault_now = tag_fault || read_fault || write_fault;
 
   always_comb begin
     if (tag_fault) begin
@@ -528,13 +524,13 @@ module bm_req_tracker
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_valid_q <= 1'b0;
-    end else if (fault_valid_q || tag_fault || read_fault || write_fault) begin
-      fault_valid_q <= tag_fault || read_fault || write_fault;
+    end else if (fault_valid_q || fault_now) begin
+      fault_valid_q <= fault_now;
     end
   end
 
   always_ff @(posedge clk_gated) begin
-    if (tag_fault || read_fault || write_fault) begin
+    if (fault_now) begin
       fault_q.fault_type <= fault_type;
       fault_q.addr <= {fault_line, LINE_OFFSET_W'(0)};
       fault_q.write <= !is_read_slot(fault_slot);
