@@ -292,7 +292,8 @@ Unwritten lines and zero entries
 Protection starts from an empty region with no initialization sweep:
 
 * A counter block or tree node whose parent entry is zero has never been
-  written. It is not fetched and reads as all zero.
+  written. It reads as all zero, whatever memory holds at its address. The
+  block may or may not read that address.
 * A line whose major and minor are both zero has never been written. A read
   of it returns zero data with OKAY. A partial write merges into zeros.
 * A write always increments the minor before using it, so the first write of

@@ -93,6 +93,7 @@ package bm_pkg;
   localparam int unsigned AES_KEY_W = 128;
 
   typedef logic [LINE_ADDR_W-1:0] line_addr_t;
+  typedef logic [AXI_ADDR_W-1:PAGE_OFFSET_W] page_addr_t;
   typedef logic [MAJOR_W-1:0] major_t;
   typedef logic [MINOR_W-1:0] minor_t;
   typedef logic [BLOCK_W-1:0] block_t;
