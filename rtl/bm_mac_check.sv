@@ -255,6 +255,18 @@ module bm_mac_check
 
   // Slot updates
   logic [NUM_SLOTS-1:0] result_clear;
+  logic zeroize_q;
+
+  // A zeroize clears L*H in its own cycle, and no event can land on a slot in the next one. We
+  // then write every sum and match bit from the open value, which is zero by then, so the clear
+  // adds no gate to the slot data path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zeroize_q <= 1'b0;
+    end else if (zeroize_i || zeroize_q) begin
+      zeroize_q <= zeroize_i;
+    end
+  end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     logic write;
@@ -278,7 +290,7 @@ module bm_mac_check
     assign finish = write && complete(update.parts) && !complete(parts_q[s]);
 
     always_ff @(posedge clk_i) begin
-      if (write) begin
+      if (write || zeroize_q) begin
         sum_q[s] <= update.sum;
       end
     end
@@ -306,7 +318,7 @@ module bm_mac_check
     end
 
     always_ff @(posedge clk_i) begin
-      if (finish) begin
+      if (finish || zeroize_q) begin
         match_q[s] <= update.zero;
       end
     end
@@ -333,6 +345,6 @@ module bm_mac_check
   assign result_slot_o = fast_fire ? fast_slot_q : pending_slot;
   assign result_match_o = fast_fire ? fast_match : |(match_q & pending_lowest);
 
-  assign busy_o = pending_any || fast_valid_q;
+  assign busy_o = pending_any || fast_valid_q || zeroize_q;
 
 endmodule

@@ -128,7 +128,6 @@ module bm_mac_engine
 
   // Generation beat intake
   logic gen_push;
-  logic gen_push_ready;
   logic gen_head_valid;
   mac_gen_beat_t gen_head;
   logic gen_pop;
@@ -136,27 +135,53 @@ module bm_mac_engine
   logic [GEN_LINE_W-1:0] gen_lines_q;
   logic gen_line_room;
   logic gen_dispatch;
-  logic [$clog2(GEN_BEAT_DEPTH+1)-1:0] unused_gen_count;
+
+  // Two-entry beat queue, head in entry 0. Zeroize empties it and clears both entries, because
+  // a tree node waiting here holds child tags.
+  mac_gen_beat_t [GEN_BEAT_DEPTH-1:0] gen_queue_q;
+  logic [GEN_BEAT_DEPTH-1:0] gen_queue_valid_q;
+  logic gen_queue_shift;
+  logic [GEN_BEAT_DEPTH-1:0] gen_queue_write;
 
   assign gen_line_room = (gen_lines_q != GEN_LINE_W'(GEN_LINE_DEPTH));
-  assign mac_gen_beat_ready_o = key_ready && gen_push_ready
+  assign mac_gen_beat_ready_o = key_ready && !gen_queue_valid_q[GEN_BEAT_DEPTH-1]
       && (gen_expect_q != LAST_BEAT || gen_line_room);
   assign gen_push = gen_mac_beat_valid_i && mac_gen_beat_ready_o;
 
-  bm_fifo #(
-      .WIDTH($bits(mac_gen_beat_t)),
-      .DEPTH(GEN_BEAT_DEPTH)
-  ) u_gen_beats (
-      .clk_i       (clk_gated),
-      .rst_ni      (rst_ni),
-      .push_valid_i(gen_push),
-      .push_data_i (gen_mac_beat_i),
-      .push_ready_o(gen_push_ready),
-      .pop_valid_o (gen_head_valid),
-      .pop_data_o  (gen_head),
-      .pop_ready_i (gen_pop),
-      .count_o     (unused_gen_count)
-  );
+  assign gen_queue_shift = gen_pop && gen_queue_valid_q[1];
+  assign gen_queue_write[0] = gen_push && (gen_pop ? !gen_queue_valid_q[1] : !gen_queue_valid_q[0]);
+  assign gen_queue_write[1] = gen_push && gen_queue_valid_q[0] && !gen_pop;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_queue_valid_q <= '0;
+    end else if (ctrl_mac_zeroize_i) begin
+      gen_queue_valid_q <= '0;
+    end else if (gen_push || gen_pop) begin
+      gen_queue_valid_q[0] <= gen_queue_valid_q[1] || (gen_queue_valid_q[0] && !gen_pop)
+          || gen_push;
+      gen_queue_valid_q[1] <= gen_queue_write[1] || (gen_queue_valid_q[1] && !gen_pop);
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (ctrl_mac_zeroize_i) begin
+      gen_queue_q[0] <= '0;
+    end else if (gen_queue_shift || gen_queue_write[0]) begin
+      gen_queue_q[0] <= gen_queue_shift ? gen_queue_q[1] : gen_mac_beat_i;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (ctrl_mac_zeroize_i) begin
+      gen_queue_q[1] <= '0;
+    end else if (gen_queue_write[1]) begin
+      gen_queue_q[1] <= gen_mac_beat_i;
+    end
+  end
+
+  assign gen_head_valid = gen_queue_valid_q[0];
+  assign gen_head = gen_queue_q[0];
 
   // A line counts from the intake of its last beat until its block leaves for a mask core, so
   // the block queue in the mask unit never overflows. Both counters restart while the key is

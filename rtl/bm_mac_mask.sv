@@ -6,8 +6,7 @@ module bm_mac_mask
   import bm_pkg::*;
 #(
     parameter int unsigned NUM_CORES   = 3,
-    parameter int unsigned CHECK_DEPTH = 4,
-    parameter int unsigned GEN_DEPTH   = 2
+    parameter int unsigned CHECK_DEPTH = 4
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -37,11 +36,11 @@ module bm_mac_mask
     output logic                                     busy_o
 );
 
+  localparam int unsigned GEN_DEPTH = 2;
   localparam int unsigned ROUND_W = 4;
   localparam logic [ROUND_W-1:0] ROUND_IDLE = '0;
   localparam logic [ROUND_W-1:0] ROUND_DONE = ROUND_W'(AES_ROUNDS + 1);
   localparam int unsigned CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
-  localparam int unsigned GEN_ENTRY_W = BLOCK_W + TAG_W + CHK_SLOT_W;
   localparam int unsigned J0_PAD_W = 7;
   localparam logic [31:0] J0_COUNTER = 32'd1;
 
@@ -73,10 +72,8 @@ module bm_mac_mask
   gen_entry_t gen_head;
   gen_entry_t gen_push_entry;
   logic gen_pop;
-  logic gen_push_ready;
   logic check_push_ready;
   logic [$clog2(CHECK_DEPTH+1)-1:0] unused_check_count;
-  logic [$clog2(GEN_DEPTH+1)-1:0] unused_gen_count;
 
   bm_fifo #(
       .WIDTH($bits(mac_chk_req_t)),
@@ -97,20 +94,48 @@ module bm_mac_mask
 
   assign gen_push_entry = '{block: gen_block_i, post: gen_post_i, dest: gen_dest_i};
 
-  bm_fifo #(
-      .WIDTH(GEN_ENTRY_W),
-      .DEPTH(GEN_DEPTH)
-  ) u_gen_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(gen_valid_i),
-      .push_data_i (gen_push_entry),
-      .push_ready_o(gen_push_ready),
-      .pop_valid_o (gen_head_valid),
-      .pop_data_o  (gen_head),
-      .pop_ready_i (gen_pop),
-      .count_o     (unused_gen_count)
-  );
+  // Two-entry generation queue, head in entry 0. The caller reserves room, so a push always
+  // fits. Zeroize empties it and clears both entries, since they hold hashes under H.
+  gen_entry_t [GEN_DEPTH-1:0] gen_queue_q;
+  logic [GEN_DEPTH-1:0] gen_queue_valid_q;
+  logic gen_queue_shift;
+  logic [GEN_DEPTH-1:0] gen_queue_write;
+
+  assign gen_queue_shift = gen_pop && gen_queue_valid_q[1];
+  assign gen_queue_write[0] = gen_valid_i
+      && (gen_pop ? !gen_queue_valid_q[1] : !gen_queue_valid_q[0]);
+  assign gen_queue_write[1] = gen_valid_i && gen_queue_valid_q[0] && !gen_pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_queue_valid_q <= '0;
+    end else if (zeroize_i) begin
+      gen_queue_valid_q <= '0;
+    end else if (gen_valid_i || gen_pop) begin
+      gen_queue_valid_q[0] <= gen_queue_valid_q[1] || (gen_queue_valid_q[0] && !gen_pop)
+          || gen_valid_i;
+      gen_queue_valid_q[1] <= gen_queue_write[1] || (gen_queue_valid_q[1] && !gen_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (zeroize_i) begin
+      gen_queue_q[0] <= '0;
+    end else if (gen_queue_shift || gen_queue_write[0]) begin
+      gen_queue_q[0] <= gen_queue_shift ? gen_queue_q[1] : gen_push_entry;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (zeroize_i) begin
+      gen_queue_q[1] <= '0;
+    end else if (gen_queue_write[1]) begin
+      gen_queue_q[1] <= gen_push_entry;
+    end
+  end
+
+  assign gen_head_valid = gen_queue_valid_q[0];
+  assign gen_head = gen_queue_q[0];
 
   // Dispatch
   logic [ROUND_W-1:0] round_q[NUM_CORES];
@@ -239,6 +264,13 @@ module bm_mac_mask
       if (start) begin
         kind_q[c] <= dispatch_kind;
         dest_q[c] <= dispatch_dest;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (zeroize_i) begin
+        post_q[c] <= '0;
+      end else if (start) begin
         post_q[c] <= dispatch_post;
       end
     end
@@ -280,7 +312,9 @@ module bm_mac_mask
   logic gen_result_valid_q;
   mac_gen_rsp_t gen_result_q;
 
-  assign gen_done = result_valid && (result_kind == DEST_GEN) && !zeroize_i;
+  // A line that finishes without a key is dropped, like every line still queued then, so the
+  // responses that do leave stay in line order for the sources.
+  assign gen_done = result_valid && (result_kind == DEST_GEN) && enable_i && !zeroize_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -291,17 +325,21 @@ module bm_mac_mask
   end
 
   always_ff @(posedge clk_i) begin
+    if (zeroize_i) begin
+      gen_result_q.tag <= '0;
+    end else if (gen_done) begin
+      gen_result_q.tag <= swap_bytes(result[BLOCK_W-1-:TAG_W] ^ result_post);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (gen_done) begin
-      gen_result_q.tag  <= swap_bytes(result[BLOCK_W-1-:TAG_W] ^ result_post);
       gen_result_q.dest <= result_dest;
     end
   end
 
   assign gen_result_valid_o = gen_result_valid_q;
   assign gen_result_o = gen_result_q;
-
-  logic unused_gen_push_ready;
-  assign unused_gen_push_ready = gen_push_ready;
 
   always_comb begin
     busy_o = check_head_valid || gen_head_valid || gen_result_valid_q;

@@ -93,11 +93,18 @@ module bm_pad_engine
     end
   end
 
-  // Seed stage
+  // Seed stage. Zeroize clears every stage state, because each holds a pad in the making.
+  always_ff @(posedge clk_gated) begin
+    if (ctrl_pad_zeroize_i) begin
+      pad_stage_state_q[0] <= '0;
+    end else if (stage_enable[0]) begin
+      pad_stage_state_q[0] <= seed ^ round_keys[0];
+    end
+  end
+
   always_ff @(posedge clk_gated) begin
     if (stage_enable[0]) begin
-      pad_stage_state_q[0] <= seed ^ round_keys[0];
-      pad_stage_dest_q[0]  <= req_pad_req_i.dest;
+      pad_stage_dest_q[0] <= req_pad_req_i.dest;
     end
   end
 
@@ -111,9 +118,16 @@ module bm_pad_engine
     );
 
     always_ff @(posedge clk_gated) begin
-      if (stage_enable[i]) begin
+      if (ctrl_pad_zeroize_i) begin
+        pad_stage_state_q[i] <= '0;
+      end else if (stage_enable[i]) begin
         pad_stage_state_q[i] <= round_state[i];
-        pad_stage_dest_q[i]  <= pad_stage_dest_q[i-1];
+      end
+    end
+
+    always_ff @(posedge clk_gated) begin
+      if (stage_enable[i]) begin
+        pad_stage_dest_q[i] <= pad_stage_dest_q[i-1];
       end
     end
   end

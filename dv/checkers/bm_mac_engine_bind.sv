@@ -41,5 +41,16 @@ bind bm_mac_engine bm_mac_engine_checker u_mac_engine_checker (
     .mask_queue_load(u_mask.check_pop || u_mask.gen_pop || gen_finish || u_mask.gen_done),
     .check_slot_load       (u_check.open_event || u_check.tag_event || u_check.mask_event
         || u_check.capture_event || u_check.fast_valid_q || u_check.result_clear != '0),
-    .hold_load(hold_wanted || hold_q || !hold_gap_full)
+    .hold_load(hold_wanted || hold_q || !hold_gap_full),
+    .read_sum(read_sum_q),
+    .gen_sum(gen_sum_q),
+    .product_wide(u_mul.wide_q),
+    .gen_queue(gen_queue_q),
+    .slot_sums(u_check.sum_q),
+    .slot_match(u_check.match_q),
+    .fast_sum(u_check.fast_sum_q),
+    .mask_state({u_mask.state_q[2], u_mask.state_q[1], u_mask.state_q[0]}),
+    .mask_post({u_mask.post_q[2], u_mask.post_q[1], u_mask.post_q[0]}),
+    .mask_gen_queue(u_mask.gen_queue_q),
+    .gen_result_tag(u_mask.gen_result_q.tag)
 );

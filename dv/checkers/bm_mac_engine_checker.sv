@@ -5,53 +5,66 @@ module bm_mac_engine_checker
     parameter int unsigned RESULT_LIMIT = 64,
     parameter int unsigned GEN_LIMIT    = 256
 ) (
-    input logic                                            clk_i,
-    input logic                                            rst_ni,
-    input logic                                            ctrl_mac_key_load_i,
-    input logic                                            ctrl_mac_zeroize_i,
-    input logic                                            mac_ctrl_key_ready_o,
-    input logic                                            chk_mac_open_valid_i,
-    input chk_slot_t                                       chk_mac_open_slot_i,
-    input logic                                            chk_mac_mask_valid_i,
-    input chk_slot_t                                       chk_mac_mask_slot_i,
-    input logic                                            mac_chk_mask_ready_o,
-    input logic                                            chk_mac_tag_valid_i,
-    input chk_slot_t                                       chk_mac_tag_slot_i,
-    input logic                                            mem_mac_rbeat_valid_i,
-    input chk_slot_t                                       mem_mac_rbeat_slot_i,
-    input logic          [               1:0]              mem_mac_rbeat_index_i,
-    input logic                                            mac_chk_result_valid_o,
-    input chk_slot_t                                       mac_chk_result_slot_o,
-    input logic                                            gen_mac_beat_valid_i,
-    input mac_gen_beat_t                                   gen_mac_beat_i,
-    input logic                                            mac_gen_beat_ready_o,
-    input logic                                            mac_gen_valid_o,
-    input chk_slot_t                                       mac_gen_rsp_dest,
-    input logic                                            mac_mem_rready_hold_o,
-    input logic                                            gen_head_valid,
-    input logic                                            mask_done_valid,
-    input chk_slot_t                                       mask_done_slot,
-    input logic          [      AES_ROUNDS:0][BLOCK_W-1:0] round_keys,
-    input block_t                                          hash_key,
-    input block_t        [BEATS_PER_LINE-1:0]              beat_power,
-    input block_t                                          length_hash,
-    input logic          [ NUM_CHK_SLOTS-1:0][        3:0] slot_parts,
-    input logic          [ NUM_CHK_SLOTS-1:0]              slot_pending,
-    input logic                                            mac_ctrl_busy_o,
-    input logic                                            clock_enable,
-    input logic                                            key_busy,
-    input logic                                            multiplier_load,
-    input logic                                            gen_intake_load,
-    input logic          [               2:0]              mask_core_enable,
-    input logic                                            mask_queue_load,
-    input logic                                            check_slot_load,
-    input logic                                            hold_load
+    input logic                                                          clk_i,
+    input logic                                                          rst_ni,
+    input logic                                                          ctrl_mac_key_load_i,
+    input logic                                                          ctrl_mac_zeroize_i,
+    input logic                                                          mac_ctrl_key_ready_o,
+    input logic                                                          chk_mac_open_valid_i,
+    input chk_slot_t                                                     chk_mac_open_slot_i,
+    input logic                                                          chk_mac_mask_valid_i,
+    input chk_slot_t                                                     chk_mac_mask_slot_i,
+    input logic                                                          mac_chk_mask_ready_o,
+    input logic                                                          chk_mac_tag_valid_i,
+    input chk_slot_t                                                     chk_mac_tag_slot_i,
+    input logic                                                          mem_mac_rbeat_valid_i,
+    input chk_slot_t                                                     mem_mac_rbeat_slot_i,
+    input logic          [                             1:0]              mem_mac_rbeat_index_i,
+    input logic                                                          mac_chk_result_valid_o,
+    input chk_slot_t                                                     mac_chk_result_slot_o,
+    input logic                                                          gen_mac_beat_valid_i,
+    input mac_gen_beat_t                                                 gen_mac_beat_i,
+    input logic                                                          mac_gen_beat_ready_o,
+    input logic                                                          mac_gen_valid_o,
+    input chk_slot_t                                                     mac_gen_rsp_dest,
+    input logic                                                          mac_mem_rready_hold_o,
+    input logic                                                          gen_head_valid,
+    input logic                                                          mask_done_valid,
+    input chk_slot_t                                                     mask_done_slot,
+    input logic          [                    AES_ROUNDS:0][BLOCK_W-1:0] round_keys,
+    input block_t                                                        hash_key,
+    input block_t        [              BEATS_PER_LINE-1:0]              beat_power,
+    input block_t                                                        length_hash,
+    input logic          [               NUM_CHK_SLOTS-1:0][        3:0] slot_parts,
+    input logic          [               NUM_CHK_SLOTS-1:0]              slot_pending,
+    input logic                                                          mac_ctrl_busy_o,
+    input logic                                                          clock_enable,
+    input logic                                                          key_busy,
+    input logic                                                          multiplier_load,
+    input logic                                                          gen_intake_load,
+    input logic          [                             2:0]              mask_core_enable,
+    input logic                                                          mask_queue_load,
+    input logic                                                          check_slot_load,
+    input logic                                                          hold_load,
+    // registers that hold key-derived or checked data
+    input tag_t                                                          read_sum,
+    input block_t                                                        gen_sum,
+    input logic          [                   2*BLOCK_W-2:0]              product_wide,
+    input logic          [     2*$bits(mac_gen_beat_t)-1:0]              gen_queue,
+    input tag_t          [               NUM_CHK_SLOTS-1:0]              slot_sums,
+    input logic          [               NUM_CHK_SLOTS-1:0]              slot_match,
+    input tag_t                                                          fast_sum,
+    input block_t        [                             2:0]              mask_state,
+    input tag_t          [                             2:0]              mask_post,
+    input logic          [2*(BLOCK_W+TAG_W+CHK_SLOT_W)-1:0]              mask_gen_queue,
+    input tag_t                                                          gen_result_tag
 );
 
   localparam int unsigned NUM_SLOTS = NUM_CHK_SLOTS;
   localparam int unsigned RESULT_AGE_W = $clog2(RESULT_LIMIT + 1);
   localparam int unsigned GEN_AGE_W = $clog2(GEN_LIMIT + 1);
   localparam int unsigned GEN_LINES = 8;
+  localparam int unsigned GEN_LINES_SHARED = 6;
   localparam int unsigned GEN_PTR_W = $clog2(GEN_LINES);
   localparam logic [1:0] LAST_BEAT = 2'd3;
   localparam int unsigned IDLE_CYCLES = 16;
@@ -250,7 +263,8 @@ module bm_mac_engine_checker
   a_gen_line_fields :
   assert property (gen_accept && gen_mac_beat_i.beat != '0 |-> gen_line_fields == gen_first_q);
 
-  // Generation responses: one per line, in line order, within a bound
+  // Generation responses: one per line, in line order, within a bound. Lines still in the engine
+  // when its key goes are dropped without a response.
   chk_slot_t [GEN_LINES-1:0] gen_dest_q;
   logic [GEN_PTR_W:0] gen_count_q;
   logic [GEN_PTR_W-1:0] gen_read_q;
@@ -265,7 +279,7 @@ module bm_mac_engine_checker
       gen_count_q <= '0;
       gen_read_q  <= '0;
       gen_write_q <= '0;
-    end else if (ctrl_mac_zeroize_i) begin
+    end else if (ctrl_mac_zeroize_i || !mac_ctrl_key_ready_o) begin
       gen_count_q <= '0;
       gen_read_q  <= '0;
       gen_write_q <= '0;
@@ -302,10 +316,36 @@ module bm_mac_engine_checker
   a_gen_lines_bound :
   assert property (gen_count_q < (GEN_PTR_W + 1)'(GEN_LINES));
 
+  // bm_mac_share keeps the source of at most this many lines
+  a_gen_lines_share_bound :
+  assert property (gen_count_q <= (GEN_PTR_W + 1)'(GEN_LINES_SHARED));
+
   // Keys
   a_zeroize_clears :
   assert property (ctrl_mac_zeroize_i |=> round_keys == '0 && hash_key == '0 && beat_power == '0
       && length_hash == '0 && !mac_ctrl_key_ready_o && slot_parts == '0 && slot_pending == '0);
+
+  // The check slots are cleared in the cycle after the zeroize pulse, so every register below is
+  // zero one cycle later, unless a new key load has started by then.
+  a_zeroize_clears_hash :
+  assert property (ctrl_mac_zeroize_i ##1 !ctrl_mac_key_load_i
+      |=> read_sum == '0 && gen_sum == '0 && product_wide == '0);
+
+  a_zeroize_clears_gen_queues :
+  assert property (ctrl_mac_zeroize_i ##1 !ctrl_mac_key_load_i
+      |=> gen_queue == '0 && mask_gen_queue == '0 && gen_result_tag == '0);
+
+  a_zeroize_clears_slot_sums :
+  assert property (ctrl_mac_zeroize_i ##1 !ctrl_mac_key_load_i
+      |=> slot_sums == '0 && slot_match == '0 && fast_sum == '0);
+
+  a_zeroize_clears_mask_cores :
+  assert property (ctrl_mac_zeroize_i ##1 !ctrl_mac_key_load_i
+      |=> mask_state == '0 && mask_post == '0);
+
+  a_zeroize_keys_stay_clear :
+  assert property (ctrl_mac_zeroize_i ##1 !ctrl_mac_key_load_i
+      |=> round_keys == '0 && hash_key == '0 && beat_power == '0 && length_hash == '0);
 
   a_load_drops_ready :
   assert property (ctrl_mac_key_load_i |=> !mac_ctrl_key_ready_o);

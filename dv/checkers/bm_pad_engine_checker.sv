@@ -91,7 +91,7 @@ module bm_pad_engine_checker
     assert property (pad_stage_valid_q[i] |-> $past(stage_enable[i]));
 
     a_state_held :
-    assert property (!stage_enable[i] && !$isunknown(
+    assert property (!stage_enable[i] && !ctrl_pad_zeroize_i && !$isunknown(
         pad_stage_state_q[i]
     ) |=> $stable(
         pad_stage_state_q[i]
@@ -124,6 +124,10 @@ module bm_pad_engine_checker
   a_zeroize_clears :
   assert property (ctrl_pad_zeroize_i
       |=> round_keys == '0 && !pad_ctrl_key_ready_o && !key_busy && pad_stage_valid_q == '0);
+
+  // Every stage holds a pad in the making, so every stage state must be gone with the keys
+  a_zeroize_clears_stages :
+  assert property (ctrl_pad_zeroize_i |=> pad_stage_state_q == '0);
 
   a_zeroize_no_rsp :
   assert property (ctrl_pad_zeroize_i |=> !pad_rsp_valid_o);
