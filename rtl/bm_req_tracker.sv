@@ -1,7 +1,8 @@
 // Request tracker: the upstream AXI slave of the engine. The intake classifies and allocates
 // every request, the read side and the write side run their own trackers, and this level
 // shares the counter manager, the pad engine, the MAC engine, the metadata cache and the memory
-// port between the two sides and steers every response back by its check slot.
+// port between the two sides and steers every response back by its check slot. It also tells
+// the re-encryption sequencer whether the blocked page is still in use.
 module bm_req_tracker
   import bm_pkg::*;
   import bm_trk_pkg::*;
@@ -104,7 +105,14 @@ module bm_req_tracker
     input  dn_b_t                          mem_trk_b_i,
     // fault events
     output logic                           trk_ctrl_fault_valid_o,
-    output fault_t                         trk_ctrl_fault_o
+    output fault_t                         trk_ctrl_fault_o,
+    // re-encryption sequencer
+    output logic                           trk_seq_ovf_valid_o,
+    output page_addr_t                     trk_seq_ovf_page_o,
+    input  logic                           seq_trk_ovf_ready_i,
+    input  logic                           seq_trk_block_valid_i,
+    input  page_addr_t                     seq_trk_block_page_i,
+    output logic                           trk_seq_page_busy_o
 );
 
   localparam int unsigned SIDE_READ = 0;
@@ -156,6 +164,10 @@ module bm_req_tracker
   logic [S_ID_W-1:0] rd_done_id;
   logic rd_idle;
   logic intake_load;
+  logic rd_page_busy;
+  logic wr_page_busy;
+  logic [MAX_READ_TRACKERS-1:0] rd_discard;
+  logic [NUM_WRITE_TRACKERS-1:0] wr_discard;
 
   bm_trk_intake #(
       .NUM_READ_TRACKERS(NUM_READ_TRACKERS)
@@ -258,6 +270,10 @@ module bm_req_tracker
       .rd_done_slot_o(rd_done_slot),
       .rd_done_id_o(rd_done_id),
       .rd_idle_o(rd_idle),
+      .seq_trk_block_valid_i(seq_trk_block_valid_i),
+      .seq_trk_block_page_i(seq_trk_block_page_i),
+      .rd_page_busy_o(rd_page_busy),
+      .rd_discard_o(rd_discard),
       .rd_ctr_valid_o(ctr_valid[SIDE_READ]),
       .rd_ctr_req_o(ctr_req[SIDE_READ]),
       .rd_ctr_ready_i(ctr_ready[SIDE_READ]),
@@ -370,8 +386,29 @@ module bm_req_tracker
       .trk_mem_w_o(trk_mem_w_o),
       .mem_trk_w_ready_i(mem_trk_w_ready_i),
       .mem_trk_b_valid_i(mem_trk_b_valid_i),
-      .mem_trk_b_i(mem_trk_b_i)
+      .mem_trk_b_i(mem_trk_b_i),
+      .trk_seq_ovf_valid_o(trk_seq_ovf_valid_o),
+      .trk_seq_ovf_page_o(trk_seq_ovf_page_o),
+      .seq_trk_ovf_ready_i(seq_trk_ovf_ready_i),
+      .seq_trk_block_valid_i(seq_trk_block_valid_i),
+      .seq_trk_block_page_i(seq_trk_block_page_i),
+      .wr_page_busy_o(wr_page_busy),
+      .wr_discard_o(wr_discard)
   );
+
+  // Users of the blocked page
+
+  logic page_busy_q;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_busy_q <= 1'b0;
+    end else if (page_busy_q || rd_page_busy || wr_page_busy) begin
+      page_busy_q <= rd_page_busy || wr_page_busy;
+    end
+  end
+
+  assign trk_seq_page_busy_o = page_busy_q;
 
   // Counter manager, pad engine, tag masks and the cache take turns between the sides. A grant
   // that is not taken is held for the next cycle, because the arbiter alone would move to the
@@ -467,13 +504,15 @@ module bm_req_tracker
   // Fault events. The upstream ID of every slot and the class of every write are kept from
   // allocation, and the line address comes from the side that owns the slot. A tag mismatch wins
   // over a data error in the same cycle, and the other event is dropped, which control would
-  // count as lost anyway.
+  // count as lost anyway. Data and checks that a held request drops on a blocked page are no
+  // faults, because the page may be rewritten under them.
 
   logic [NUM_CHK_SLOTS-1:0][S_ID_W-1:0] slot_id_q;
   logic [NUM_WRITE_TRACKERS-1:0] write_protected_q;
   logic tag_fault;
   logic read_fault;
   logic write_fault;
+  logic [NUM_CHK_SLOTS-1:0] slot_discard;
   logic fault_now;
   chk_slot_t fault_slot;
   line_addr_t fault_line;
@@ -498,10 +537,17 @@ module bm_req_tracker
     end
   end
 
+  always_comb begin
+    slot_discard = '0;
+    slot_discard[CHK_SLOT_WRITE_BASE-1:0] = rd_discard;
+    slot_discard[CHK_SLOT_WRITE_BASE+:NUM_WRITE_TRACKERS] = wr_discard;
+  end
+
   assign tag_fault = mac_trk_result_valid_i && !mac_trk_result_match_i
-      && mac_trk_result_slot_i < chk_slot_t'(CHK_SLOT_REENC_BASE);
+      && mac_trk_result_slot_i < chk_slot_t'(CHK_SLOT_REENC_BASE)
+      && !slot_discard[mac_trk_result_slot_i];
   assign read_fault = mem_data_r_valid_i && mem_data_r_i.last && !mem_data_r_i.pass
-      && mem_data_r_i.resp != AXI_RESP_OKAY;
+      && mem_data_r_i.resp != AXI_RESP_OKAY && !slot_discard[mem_data_r_i.slot];
   assign write_fault = mem_trk_b_valid_i && mem_trk_b_i.resp != AXI_RESP_OKAY
       && write_protected_q[mem_trk_b_i.slot];
   assign fault_now = tag_fault || read_fault || write_fault;
@@ -543,17 +589,25 @@ module bm_req_tracker
   assign trk_ctrl_fault_valid_o = fault_valid_q;
   assign trk_ctrl_fault_o = fault_q;
 
+  logic own_pad;
+  logic own_result;
+
+  assign own_pad = pad_trk_valid_i && (pad_trk_rsp_i.dest.slot < chk_slot_t'(CHK_SLOT_REENC_BASE));
+  assign own_result = mac_trk_result_valid_i
+      && (mac_trk_result_slot_i < chk_slot_t'(CHK_SLOT_REENC_BASE));
+
   // A write tracker stays busy until its B has left
   assign trk_ctrl_idle_o = rd_idle && (&wr_free) && !wr_alloc_valid;
 
   // The B of a freed write tracker and the requests that a fail left behind still wait in their
-  // output registers, so every valid output keeps the clock running until it is taken.
+  // output registers, so every valid output keeps the clock running until it is taken. Pads and
+  // check results of the sequencer's slots are broadcast here too, and they do not wake the unit.
   assign clock_enable = s_axi_arvalid_i || s_axi_awvalid_i || s_axi_wvalid_i || intake_load
-      || !trk_ctrl_idle_o || s_axi_bvalid_o || ctr_trk_valid_i || pad_trk_valid_i
-      || mac_trk_result_valid_i || mac_trk_gen_valid_i || cache_trk_rsp_valid_i
+      || !trk_ctrl_idle_o || s_axi_bvalid_o || ctr_trk_valid_i || own_pad || own_result
+      || mac_trk_gen_valid_i || cache_trk_rsp_valid_i
       || mem_data_r_valid_i || mem_trk_b_valid_i || trk_ctr_valid_o || trk_pad_valid_o
       || trk_mac_open_valid_o || trk_mac_mask_valid_o || trk_mac_tag_valid_o || trk_mac_gen_valid_o
       || trk_cache_req_valid_o || trk_mem_ar_valid_o || trk_mem_aw_valid_o || trk_mem_w_valid_o
-      || (share_hold != '0) || fault_valid_q;
+      || (share_hold != '0) || fault_valid_q || page_busy_q || trk_seq_ovf_valid_o;
 
 endmodule

@@ -58,6 +58,33 @@ package bm_trk_pkg;
     endcase
   endfunction
 
+  // Write side: a MAC-line access, a cipher job and an upstream B
+  typedef struct packed {
+    logic write;
+    line_addr_t line;
+  } wr_tag_access_t;
+
+  typedef struct packed {
+    line_addr_t line;
+    line_ctr_t ctr;
+    logic zero;
+  } wr_job_t;
+
+  typedef struct packed {
+    logic [S_ID_W-1:0] id;
+    axi_resp_e resp;
+  } wr_b_rsp_t;
+
+  // First beat of a mask, beat 0 when the mask is empty
+  function automatic logic [BEAT_W-1:0] lowest_beat(beat_mask_t mask);
+    logic [BEAT_W-1:0] beat;
+    beat = '0;
+    for (int b = BEATS_PER_LINE - 1; b >= 0; b--) begin
+      if (mask[b]) beat = BEAT_W'(b);
+    end
+    return beat;
+  endfunction
+
   // Line beats touched by a burst that passed burst_in_line, from its start offset in the line
   function automatic beat_mask_t burst_beats(logic [LINE_OFFSET_W-1:0] offset,
                                              logic [AXI_LEN_W-1:0] len, logic [AXI_SIZE_W-1:0] size,

@@ -2,8 +2,10 @@
 // once no older write to its line is pending, then asks for the pads of the beats it returns
 // and for its tag mask, while its line comes back from memory into the read buffer. A read
 // becomes ready for the R channel once its outcome is known, and we release the line to
-// younger writes as soon as data, counter and stored tag are all in. Pass-through and refused
-// reads only keep their place in ID order here, and bm_trk_rresp streams every read upstream.
+// younger writes as soon as data, counter and stored tag are all in. A read on a page under
+// re-encryption that has no counter yet is held, drops what it has and starts over after the
+// release. Pass-through and refused reads only keep their place in ID order here, and
+// bm_trk_rresp streams every read upstream.
 module bm_trk_read
   import bm_pkg::*;
   import bm_trk_pkg::*;
@@ -30,6 +32,11 @@ module bm_trk_read
     output logic         [       READ_SLOT_W-1:0] rd_done_slot_o,
     output logic         [            S_ID_W-1:0] rd_done_id_o,
     output logic                                  rd_idle_o,
+    // page re-encryption
+    input  logic                                  seq_trk_block_valid_i,
+    input  page_addr_t                            seq_trk_block_page_i,
+    output logic                                  rd_page_busy_o,
+    output logic         [ MAX_READ_TRACKERS-1:0] rd_discard_o,
     // counter manager
     output logic                                  rd_ctr_valid_o,
     output ctr_req_t                              rd_ctr_req_o,
@@ -116,13 +123,6 @@ module bm_trk_read
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The region is aligned to its size, so the offset of a line is a mask of its address.
-  function automatic line_addr_t mac_line(line_addr_t line);
-    line_addr_t size_mask;
-    size_mask = ~({LINE_ADDR_W{1'b1}} << (cfg_i.region_log2 - REGION_LOG2_W'(LINE_OFFSET_W)));
-    return cfg_i.mac_base_line + ((line & size_mask) >> $clog2(TAGS_PER_MAC_LINE));
-  endfunction
-
   // Tracker state
   logic [N-1:0] valid_q;
   trk_req_t req_q[N];
@@ -155,6 +155,10 @@ module bm_trk_read
   logic [N-1:0] released_q;
   logic [N-1:0] started_q;
   logic [N-1:0] up_done_q;
+  logic [N-1:0] ctr_stale_q;
+  logic [N-1:0] tag_stale_q;
+  logic [N-1:0] data_stale_q;
+  logic [N-1:0] redo_q;
 
   // Per-slot views
   logic [N-1:0] is_protected;
@@ -169,6 +173,11 @@ module bm_trk_read
   logic [N-1:0] zero_data;
   axi_resp_e resp_code[N];
   logic [N-1:0] free_now;
+  logic [N-1:0] page_blocked;
+  logic [N-1:0] held;
+  logic [N-1:0] ctr_drop;
+  logic [N-1:0] tag_drop;
+  logic [N-1:0] data_drop;
 
   // Events of this cycle, decoded per slot
   logic [N-1:0] alloc_hit;
@@ -184,6 +193,7 @@ module bm_trk_read
   logic [N-1:0] mask_take_hit;
   logic [N-1:0] mask_sent_hit;
   logic [N-1:0] result_hit;
+  logic [N-1:0] open_sent_hit;
   logic [N-1:0] start_hit;
   logic [N-1:0] cancel_hit;
   logic [N-1:0] done_hit;
@@ -208,11 +218,16 @@ module bm_trk_read
 
   // A read without a dependency goes to the memory port in its own handshake cycle. If the
   // port is busy with an engine read just then, the tracker issues it later like any other.
+  logic alloc_blocked;
+
+  assign alloc_blocked = seq_trk_block_valid_i
+      && (rd_alloc_req_i.addr[AXI_ADDR_W-1:PAGE_OFFSET_W] == seq_trk_block_page_i);
+
   always_comb begin
     fast_valid = 1'b0;
     if (rd_alloc_valid_i) begin
       case (rd_alloc_req_i.kind)
-        TRK_PROTECTED: fast_valid = (rd_alloc_dep_i == '0) && !cfg_i.fail;
+        TRK_PROTECTED: fast_valid = (rd_alloc_dep_i == '0) && !cfg_i.fail && !alloc_blocked;
         TRK_PASS: fast_valid = !rd_alloc_pred_valid_i;
         default: fast_valid = 1'b0;
       endcase
@@ -223,7 +238,8 @@ module bm_trk_read
 
   for (genvar s = 0; s < N; s++) begin : g_ar_req
     assign ar_req[s] = valid_q[s] && ar_todo_q[s]
-        && (is_protected[s] ? dep_clear[s] && !cfg_i.fail : !wait_pred_q[s]);
+        && (is_protected[s] ? dep_clear[s] && !cfg_i.fail && !held[s] && !redo_q[s]
+        : !wait_pred_q[s]);
   end
 
   bm_rr_arb #(
@@ -247,278 +263,106 @@ module bm_trk_read
       READ_SLOT_W'(ar_index), req_q[ar_index]
   );
 
-  // Counter lookups
+  // Service requests
 
   logic [N-1:0] ctr_req;
-  logic ctr_arb_valid;
-  logic [INDEX_W-1:0] ctr_index;
-  logic [N-1:0] ctr_grant;
-  logic ctr_take;
-  logic ctr_out_valid_q;
-  ctr_req_t ctr_out_q;
-
-  assign ctr_req = valid_q & ctr_todo_q & dep_clear & {N{!cfg_i.fail}};
-
-  bm_rr_arb #(
-      .NUM_REQS(N)
-  ) u_ctr_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (ctr_req),
-      .advance_i    (ctr_take),
-      .grant_o      (ctr_grant),
-      .grant_index_o(ctr_index),
-      .grant_valid_o(ctr_arb_valid)
-  );
-
-  assign ctr_take = ctr_arb_valid && (!ctr_out_valid_q || rd_ctr_ready_i);
-  assign ctr_take_hit = ctr_take ? ctr_grant : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctr_out_valid_q <= 1'b0;
-    end else if (ctr_take || (ctr_out_valid_q && rd_ctr_ready_i)) begin
-      ctr_out_valid_q <= ctr_take;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ctr_take) begin
-      ctr_out_q.op <= CTR_OP_LOOKUP;
-      ctr_out_q.slot <= CHK_SLOT_W'(ctr_index);
-      ctr_out_q.line_addr <= req_q[ctr_index].addr[AXI_ADDR_W-1:LINE_OFFSET_W];
-    end
-  end
-
-  assign rd_ctr_valid_o = ctr_out_valid_q;
-  assign rd_ctr_req_o   = ctr_out_q;
-
-  for (genvar s = 0; s < N; s++) begin : g_ctr_rsp
-    assign ctr_rsp_hit[s] = ctr_rd_valid_i && (ctr_rd_rsp_i.slot == CHK_SLOT_W'(s)) && ctr_wait_q[s];
-  end
-
-  // Stored-tag reads from the MAC line
-
   logic [N-1:0] tag_req;
-  logic tag_arb_valid;
-  logic [INDEX_W-1:0] tag_index;
-  logic [N-1:0] tag_grant;
-  logic tag_take;
-  logic cache_out_valid_q;
-  meta_req_t cache_out_q;
-  logic [INDEX_W-1:0] tag_rsp_index;
-  logic tag_fwd_valid_q;
-  chk_slot_t tag_fwd_slot_q;
-  tag_t tag_fwd_q;
-
-  assign tag_req = valid_q & tag_todo_q & dep_clear & {N{!cfg_i.fail}};
-
-  bm_rr_arb #(
-      .NUM_REQS(N)
-  ) u_tag_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (tag_req),
-      .advance_i    (tag_take),
-      .grant_o      (tag_grant),
-      .grant_index_o(tag_index),
-      .grant_valid_o(tag_arb_valid)
-  );
-
-  assign tag_take = tag_arb_valid && (!cache_out_valid_q || rd_cache_req_ready_i);
-  assign tag_take_hit = tag_take ? tag_grant : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cache_out_valid_q <= 1'b0;
-    end else if (tag_take || (cache_out_valid_q && rd_cache_req_ready_i)) begin
-      cache_out_valid_q <= tag_take;
-    end
-  end
-
-  // The tag of line L is half L[0] of word L[2:1] of its MAC line
-  always_ff @(posedge clk_i) begin
-    if (tag_take) begin
-      cache_out_q.op <= META_OP_READ;
-      cache_out_q.cls <= META_CLASS_MAC;
-      cache_out_q.line_addr <= mac_line(req_q[tag_index].addr[AXI_ADDR_W-1:LINE_OFFSET_W]);
-      cache_out_q.word <= req_q[tag_index].addr[LINE_OFFSET_W+2:LINE_OFFSET_W+1];
-      cache_out_q.wmask <= '0;
-      cache_out_q.wdata <= '0;
-      cache_out_q.tag <= META_TAG_W'(tag_index);
-    end
-  end
-
-  assign rd_cache_req_valid_o = cache_out_valid_q;
-  assign rd_cache_req_o = cache_out_q;
-
-  assign tag_rsp_index = cache_rd_rsp_i.tag[INDEX_W-1:0];
-
-  for (genvar s = 0; s < N; s++) begin : g_tag_rsp
-    assign tag_rsp_hit[s] = cache_rd_rsp_valid_i && (cache_rd_rsp_i.tag == META_TAG_W'(s))
-        && tag_wait_q[s];
-    assign tag_fwd_hit[s] = tag_fwd_valid_q && (tag_fwd_slot_q == CHK_SLOT_W'(s));
-  end
-
-  // The stored tag goes to the MAC engine exactly one cycle after the cache answers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_fwd_valid_q <= 1'b0;
-    end else if (tag_fwd_valid_q || (|tag_rsp_hit)) begin
-      tag_fwd_valid_q <= (|tag_rsp_hit) && !cache_rd_rsp_i.err;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if ((|tag_rsp_hit) && !cache_rd_rsp_i.err) begin
-      tag_fwd_slot_q <= CHK_SLOT_W'(tag_rsp_index);
-      tag_fwd_q <= req_q[tag_rsp_index].addr[LINE_OFFSET_W] ? cache_rd_rsp_i.rdata[2*TAG_W-1:TAG_W]
-                                                             : cache_rd_rsp_i.rdata[TAG_W-1:0];
-    end
-  end
-
-  assign rd_mac_tag_valid_o = tag_fwd_valid_q;
-  assign rd_mac_tag_slot_o = tag_fwd_slot_q;
-  assign rd_mac_tag_o = tag_fwd_q;
-
-  // Check opening, one cycle after allocation
-
-  logic open_valid_q;
-  chk_slot_t open_slot_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_valid_q <= 1'b0;
-    end else if (open_valid_q || rd_alloc_valid_i) begin
-      open_valid_q <= rd_alloc_valid_i && (rd_alloc_req_i.kind == TRK_PROTECTED);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd_alloc_valid_i) begin
-      open_slot_q <= CHK_SLOT_W'(rd_alloc_slot_i);
-    end
-  end
-
-  assign rd_mac_open_valid_o = open_valid_q;
-  assign rd_mac_open_slot_o  = open_slot_q;
-
-  // Tag masks
-
   logic [N-1:0] mask_req;
-  logic mask_arb_valid;
-  logic [INDEX_W-1:0] mask_index;
-  logic [N-1:0] mask_grant;
-  logic mask_take;
-  logic mask_out_valid_q;
-  mac_chk_req_t mask_out_q;
-
-  assign mask_req = valid_q & mask_todo_q & {N{!cfg_i.fail}};
-
-  bm_rr_arb #(
-      .NUM_REQS(N)
-  ) u_mask_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (mask_req),
-      .advance_i    (mask_take),
-      .grant_o      (mask_grant),
-      .grant_index_o(mask_index),
-      .grant_valid_o(mask_arb_valid)
-  );
-
-  assign mask_take = mask_arb_valid && (!mask_out_valid_q || rd_mac_mask_ready_i);
-  assign mask_take_hit = mask_take ? mask_grant : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mask_out_valid_q <= 1'b0;
-    end else if (mask_take || (mask_out_valid_q && rd_mac_mask_ready_i)) begin
-      mask_out_valid_q <= mask_take;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (mask_take) begin
-      mask_out_q.slot <= CHK_SLOT_W'(mask_index);
-      mask_out_q.line_addr <= req_q[mask_index].addr[AXI_ADDR_W-1:LINE_OFFSET_W];
-      mask_out_q.major <= ctr_q[mask_index].major;
-      mask_out_q.minor <= ctr_q[mask_index].minor;
-    end
-  end
-
-  assign rd_mac_mask_valid_o = mask_out_valid_q;
-  assign rd_mac_mask_o = mask_out_q;
-
-  for (genvar s = 0; s < N; s++) begin : g_mask_sent
-    assign mask_sent_hit[s] = mask_out_valid_q && rd_mac_mask_ready_i
-        && (mask_out_q.slot == CHK_SLOT_W'(s));
-    assign result_hit[s] = mac_rd_result_valid_i && (mac_rd_result_slot_i == CHK_SLOT_W'(s));
-  end
-
-  // Pads, only for the beats the read returns
-
   logic [N-1:0] pad_req;
-  logic pad_arb_valid;
-  logic [INDEX_W-1:0] pad_index;
-  logic [N-1:0] pad_grant;
-  logic pad_take;
-  logic [BEAT_W-1:0] pad_beat;
-  logic pad_out_valid_q;
-  pad_req_t pad_out_q;
+  logic [N-1:0] open_req;
+  logic tag_keep;
+  line_addr_t [N-1:0] line_of;
+  line_ctr_t [N-1:0] ctr_of;
+  beat_mask_t [N-1:0] pad_todo_of;
+
+  assign ctr_req  = valid_q & ctr_todo_q & dep_clear & ~held & ~redo_q & {N{!cfg_i.fail}};
+  assign tag_req  = valid_q & tag_todo_q & dep_clear & ~held & ~redo_q & {N{!cfg_i.fail}};
+  assign mask_req = valid_q & mask_todo_q & {N{!cfg_i.fail}};
+  // A dropped line has its hash stored in the check a cycle after its last beat. The open that
+  // clears it leaves the pick register no earlier than the cycle after that.
+  assign open_req = valid_q & redo_q & ~held & ~data_stale_q & {N{!cfg_i.fail}};
 
   for (genvar s = 0; s < N; s++) begin : g_pad_req
     assign pad_req[s] = valid_q[s] && (pad_todo_q[s] != '0) && !cfg_i.fail;
+    assign line_of[s] = req_q[s].addr[AXI_ADDR_W-1:LINE_OFFSET_W];
+    assign ctr_of[s] = ctr_q[s];
+    assign pad_todo_of[s] = pad_todo_q[s];
   end
 
-  bm_rr_arb #(
-      .NUM_REQS(N)
-  ) u_pad_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (pad_req),
-      .advance_i    (pad_take),
-      .grant_o      (pad_grant),
-      .grant_index_o(pad_index),
-      .grant_valid_o(pad_arb_valid)
+  assign tag_keep = (|(tag_rsp_hit & ~tag_drop)) && !cache_rd_rsp_i.err;
+
+  bm_trk_read_service #(
+      .NUM_READ_TRACKERS(N)
+  ) u_service (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_i               (cfg_i),
+      .rd_alloc_valid_i    (rd_alloc_valid_i),
+      .rd_alloc_slot_i     (rd_alloc_slot_i),
+      .rd_alloc_kind_i     (rd_alloc_req_i.kind),
+      .line_i              (line_of),
+      .ctr_i               (ctr_of),
+      .pad_todo_i          (pad_todo_of),
+      .ctr_want_i          (ctr_req),
+      .tag_want_i          (tag_req),
+      .mask_want_i         (mask_req),
+      .pad_want_i          (pad_req),
+      .open_want_i         (open_req),
+      .tag_keep_i          (tag_keep),
+      .ctr_take_o          (ctr_take_hit),
+      .tag_take_o          (tag_take_hit),
+      .mask_take_o         (mask_take_hit),
+      .mask_sent_o         (mask_sent_hit),
+      .pad_take_o          (pad_take_hit),
+      .tag_sent_o          (tag_fwd_hit),
+      .open_sent_o         (open_sent_hit),
+      .rd_ctr_valid_o      (rd_ctr_valid_o),
+      .rd_ctr_req_o        (rd_ctr_req_o),
+      .rd_ctr_ready_i      (rd_ctr_ready_i),
+      .rd_pad_valid_o      (rd_pad_valid_o),
+      .rd_pad_req_o        (rd_pad_req_o),
+      .rd_pad_ready_i      (rd_pad_ready_i),
+      .rd_mac_open_valid_o (rd_mac_open_valid_o),
+      .rd_mac_open_slot_o  (rd_mac_open_slot_o),
+      .rd_mac_mask_valid_o (rd_mac_mask_valid_o),
+      .rd_mac_mask_o       (rd_mac_mask_o),
+      .rd_mac_mask_ready_i (rd_mac_mask_ready_i),
+      .rd_mac_tag_valid_o  (rd_mac_tag_valid_o),
+      .rd_mac_tag_slot_o   (rd_mac_tag_slot_o),
+      .rd_mac_tag_o        (rd_mac_tag_o),
+      .rd_cache_req_valid_o(rd_cache_req_valid_o),
+      .rd_cache_req_o      (rd_cache_req_o),
+      .rd_cache_req_ready_i(rd_cache_req_ready_i),
+      .cache_rd_rsp_i      (cache_rd_rsp_i)
   );
 
-  always_comb begin
-    pad_beat = '0;
-    for (int b = BEATS_PER_LINE - 1; b >= 0; b--) begin
-      if (pad_todo_q[pad_index][b]) pad_beat = BEAT_W'(b);
-    end
-  end
+  // Responses
 
-  assign pad_take = pad_arb_valid && (!pad_out_valid_q || rd_pad_ready_i);
-  assign pad_take_hit = pad_take ? pad_grant : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pad_out_valid_q <= 1'b0;
-    end else if (pad_take || (pad_out_valid_q && rd_pad_ready_i)) begin
-      pad_out_valid_q <= pad_take;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pad_take) begin
-      pad_out_q.line_addr <= req_q[pad_index].addr[AXI_ADDR_W-1:LINE_OFFSET_W];
-      pad_out_q.major <= ctr_q[pad_index].major;
-      pad_out_q.minor <= ctr_q[pad_index].minor;
-      pad_out_q.block <= pad_beat;
-      pad_out_q.dest.slot <= CHK_SLOT_W'(pad_index);
-      pad_out_q.dest.beat <= pad_beat;
-      pad_out_q.dest.old_ctr <= 1'b0;
-    end
-  end
-
-  assign rd_pad_valid_o = pad_out_valid_q;
-  assign rd_pad_req_o   = pad_out_q;
-
-  for (genvar s = 0; s < N; s++) begin : g_pad_rsp
+  for (genvar s = 0; s < N; s++) begin : g_rsp
+    assign ctr_rsp_hit[s] = ctr_rd_valid_i && (ctr_rd_rsp_i.slot == CHK_SLOT_W'(s)) && ctr_wait_q[s];
+    assign tag_rsp_hit[s] = cache_rd_rsp_valid_i && (cache_rd_rsp_i.tag == META_TAG_W'(s))
+        && tag_wait_q[s];
+    assign result_hit[s] = mac_rd_result_valid_i && (mac_rd_result_slot_i == CHK_SLOT_W'(s));
     assign pad_rsp_hit[s] = pad_rd_valid_i && (pad_rd_rsp_i.dest.slot == CHK_SLOT_W'(s));
   end
+
+  // Page re-encryption. A read on the blocked page that has no counter yet is held: it starts no
+  // lookup, tag read or data read, and what it already asked for is dropped on arrival.
+
+  logic [N-1:0] page_user;
+
+  for (genvar s = 0; s < N; s++) begin : g_block
+    assign page_blocked[s] = seq_trk_block_valid_i
+        && (req_q[s].addr[AXI_ADDR_W-1:PAGE_OFFSET_W] == seq_trk_block_page_i);
+    assign held[s] = page_blocked[s] && valid_q[s] && is_protected[s] && !ctr_done_q[s];
+    assign page_user[s] = page_blocked[s] && valid_q[s] && is_protected[s] && ctr_done_q[s]
+        && !released_q[s];
+    assign ctr_drop[s] = ctr_stale_q[s] || held[s];
+    assign tag_drop[s] = tag_stale_q[s] || held[s];
+    assign data_drop[s] = data_stale_q[s] || held[s];
+  end
+
+  assign rd_page_busy_o = |page_user;
 
   // Events
 
@@ -630,6 +474,10 @@ module bm_trk_read
         released_q[s] <= 1'b0;
         started_q[s] <= 1'b0;
         up_done_q[s] <= 1'b0;
+        ctr_stale_q[s] <= 1'b0;
+        tag_stale_q[s] <= 1'b0;
+        data_stale_q[s] <= 1'b0;
+        redo_q[s] <= 1'b0;
       end else if (alloc_hit[s]) begin
         valid_q[s] <= 1'b1;
         dep_q[s] <= rd_alloc_dep_i[DEP_WRITE_BASE+:NUM_WRITE_TRACKERS] & ~wr_done_i;
@@ -658,6 +506,10 @@ module bm_trk_read
         released_q[s] <= 1'b0;
         started_q[s] <= 1'b0;
         up_done_q[s] <= 1'b0;
+        ctr_stale_q[s] <= 1'b0;
+        tag_stale_q[s] <= 1'b0;
+        data_stale_q[s] <= 1'b0;
+        redo_q[s] <= 1'b0;
       end else if (valid_q[s]) begin
         if (free_now[s]) valid_q[s] <= 1'b0;
 
@@ -672,7 +524,7 @@ module bm_trk_read
           ar_sent_q[s] <= 1'b1;
         end
 
-        if (data_hit[s]) begin
+        if (data_hit[s] && !data_drop[s]) begin
           if (mem_data_r_i.last) data_done_q[s] <= 1'b1;
           if (mem_data_r_i.resp[1] && !dn_err_q[s]) dn_err_q[s] <= 1'b1;
         end
@@ -682,7 +534,7 @@ module bm_trk_read
           ctr_wait_q[s] <= 1'b1;
         end
 
-        if (ctr_rsp_hit[s]) begin
+        if (ctr_rsp_hit[s] && !ctr_drop[s]) begin
           ctr_wait_q[s] <= 1'b0;
           ctr_done_q[s] <= 1'b1;
           if (ctr_rd_rsp_i.err) begin
@@ -694,11 +546,12 @@ module bm_trk_read
             mask_todo_q[s] <= 1'b1;
           end
         end else if (pad_take_hit[s]) begin
-          pad_todo_q[s] <= pad_todo_q[s] & ~(beat_mask_t'(1) << pad_beat);
+          pad_todo_q[s] <= pad_todo_q[s] & ~(beat_mask_t'(1) << lowest_beat(pad_todo_q[s]));
         end
 
         if (pad_take_hit[s] || pad_rsp_hit[s]) begin
-          pad_wait_q[s] <= (pad_wait_q[s] | (pad_take_hit[s] ? beat_mask_t'(1) << pad_beat : '0))
+          pad_wait_q[s] <= (pad_wait_q[s] |
+                            (pad_take_hit[s] ? beat_mask_t'(1) << lowest_beat(pad_todo_q[s]) : '0))
               & ~(pad_rsp_hit[s] ? beat_mask_t'(1) << pad_rd_rsp_i.dest.beat : '0);
         end
 
@@ -707,7 +560,7 @@ module bm_trk_read
           tag_wait_q[s] <= 1'b1;
         end
 
-        if (tag_rsp_hit[s]) begin
+        if (tag_rsp_hit[s] && !tag_drop[s]) begin
           tag_wait_q[s] <= 1'b0;
           tag_done_q[s] <= 1'b1;
           if (cache_rd_rsp_i.err) tag_err_q[s] <= 1'b1;
@@ -732,6 +585,50 @@ module bm_trk_read
         else if (cancel_hit[s]) started_q[s] <= 1'b0;
 
         if (done_hit[s]) up_done_q[s] <= 1'b1;
+
+        // Held on a blocked page. Answers to lookups and reads issued before the hold are dropped
+        // when they arrive, and a check that has seen data or a stored tag is opened again
+        // before the read starts over.
+        if (ctr_rsp_hit[s] && ctr_drop[s]) begin
+          ctr_wait_q[s]  <= 1'b0;
+          ctr_todo_q[s]  <= 1'b1;
+          ctr_stale_q[s] <= 1'b0;
+        end else if (held[s] && ctr_wait_q[s]) begin
+          ctr_stale_q[s] <= 1'b1;
+        end
+
+        if (tag_rsp_hit[s] && tag_drop[s]) begin
+          tag_wait_q[s]  <= 1'b0;
+          tag_todo_q[s]  <= 1'b1;
+          tag_stale_q[s] <= 1'b0;
+        end else if (held[s] && tag_wait_q[s]) begin
+          tag_stale_q[s] <= 1'b1;
+        end
+
+        if (held[s] && tag_done_q[s]) begin
+          tag_done_q[s] <= 1'b0;
+          tag_ok_q[s]   <= 1'b0;
+          tag_err_q[s]  <= 1'b0;
+          tag_todo_q[s] <= 1'b1;
+        end
+
+        if (data_hit[s] && data_drop[s] && mem_data_r_i.last) begin
+          ar_sent_q[s]    <= 1'b0;
+          ar_todo_q[s]    <= 1'b1;
+          data_stale_q[s] <= 1'b0;
+        end else if (held[s] && ar_sent_q[s] && !data_done_q[s]) begin
+          data_stale_q[s] <= 1'b1;
+        end
+
+        if (held[s] && data_done_q[s]) begin
+          data_done_q[s] <= 1'b0;
+          dn_err_q[s]    <= 1'b0;
+          ar_sent_q[s]   <= 1'b0;
+          ar_todo_q[s]   <= 1'b1;
+        end
+
+        if (open_sent_hit[s]) redo_q[s] <= 1'b0;
+        if (held[s] && (ar_sent_q[s] || tag_done_q[s])) redo_q[s] <= 1'b1;
       end
     end
 
@@ -743,13 +640,13 @@ module bm_trk_read
     end
 
     always_ff @(posedge clk_i) begin
-      if (data_hit[s] && mem_data_r_i.resp[1] && !dn_err_q[s]) begin
+      if (data_hit[s] && !data_drop[s] && mem_data_r_i.resp[1] && !dn_err_q[s]) begin
         dn_resp_q[s] <= mem_data_r_i.resp;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (ctr_rsp_hit[s] && !ctr_rd_rsp_i.err) begin
+      if (ctr_rsp_hit[s] && !ctr_drop[s] && !ctr_rd_rsp_i.err) begin
         ctr_q[s] <= ctr_rd_rsp_i.ctr;
       end
     end
@@ -763,11 +660,13 @@ module bm_trk_read
       assign rd_active_line_o[s] = req_q[s].addr[AXI_ADDR_W-1:LINE_OFFSET_W];
       assign rd_pending_o[s] = valid_q[s] && is_protected[s] && !released_q[s];
       assign rd_release_o[s] = release_now[s];
+      assign rd_discard_o[s] = data_drop[s];
     end else begin : g_absent
       assign rd_free_o[s] = 1'b0;
       assign rd_active_line_o[s] = '0;
       assign rd_pending_o[s] = 1'b0;
       assign rd_release_o[s] = 1'b0;
+      assign rd_discard_o[s] = 1'b0;
     end
   end
 
@@ -838,9 +737,7 @@ module bm_trk_read
   assign rd_idle_o = (valid_q == '0) && rresp_idle && !rd_alloc_valid_i;
 
   logic unused_read;
-  assign unused_read = ^{rd_alloc_dep_i[DEP_WRITE_BASE-1:0], cfg_i.protect, cfg_i.region_base,
-                         cfg_i.meta_base, cfg_i.ctr_base_line, cfg_i.tree_base_line,
-                         cfg_i.tree_depth, ctr_rd_rsp_i.old_minor, ctr_rd_rsp_i.overflow,
-                         pad_rd_rsp_i.dest.old_ctr, pad_rd_rsp_i.pad};
+  assign unused_read = ^{rd_alloc_dep_i[DEP_WRITE_BASE-1:0], ctr_rd_rsp_i.old_minor,
+                         ctr_rd_rsp_i.overflow, pad_rd_rsp_i.dest.old_ctr, pad_rd_rsp_i.pad};
 
 endmodule

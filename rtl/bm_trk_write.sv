@@ -2,8 +2,10 @@
 // either increments its counter at once (a full line) or first looks up the old counter, reads and
 // checks the old line under its own check slot and increments after that (a partial line). New
 // pads, ciphertext and tag follow, the tag goes into the MAC line, and only then does the line go
-// downstream. Pass-through writes go downstream at once, refused ones only drain their W beats,
-// and B leaves in request order per ID.
+// downstream. A write whose increment overflows asks for its page to be re-encrypted and retries
+// after the release, and writes on a blocked page that have not incremented yet are held.
+// Pass-through writes go downstream at once, refused ones only drain their W beats, and B leaves
+// in request order per ID.
 module bm_trk_write
   import bm_pkg::*;
   import bm_trk_pkg::*;
@@ -83,38 +85,46 @@ module bm_trk_write
     output dn_w_t                                  trk_mem_w_o,
     input  logic                                   mem_trk_w_ready_i,
     input  logic                                   mem_trk_b_valid_i,
-    input  dn_b_t                                  mem_trk_b_i
+    input  dn_b_t                                  mem_trk_b_i,
+    // page re-encryption
+    output logic                                   trk_seq_ovf_valid_o,
+    output page_addr_t                             trk_seq_ovf_page_o,
+    input  logic                                   seq_trk_ovf_ready_i,
+    input  logic                                   seq_trk_block_valid_i,
+    input  page_addr_t                             seq_trk_block_page_i,
+    output logic                                   wr_page_busy_o,
+    output logic          [NUM_WRITE_TRACKERS-1:0] wr_discard_o
 );
 
   localparam int unsigned SLOTS = NUM_WRITE_TRACKERS;
   localparam int unsigned SLOT_W = WRITE_SLOT_W;
-  localparam logic [AXI_LEN_W-1:0] LINE_LEN = AXI_LEN_W'(BEATS_PER_LINE - 1);
-  localparam logic [AXI_SIZE_W-1:0] LINE_SIZE = AXI_SIZE_W'($clog2(AXI_STRB_W));
-  localparam logic [3:0] DATA_CACHE = 4'b0010;
   localparam beat_mask_t ALL_BEATS = '1;
 
-  typedef enum logic [3:0] {
-    SLOT_FREE    = 4'd0,
-    SLOT_REFUSED = 4'd1,
-    SLOT_PASS    = 4'd2,
-    SLOT_WAIT    = 4'd3,
-    SLOT_LOOKUP  = 4'd4,
-    SLOT_OPEN    = 4'd5,
-    SLOT_OLD     = 4'd6,
-    SLOT_ZERO    = 4'd7,
-    SLOT_INCR    = 4'd8,
-    SLOT_PADS    = 4'd9,
-    SLOT_CIPHER  = 4'd10,
-    SLOT_GEN     = 4'd11,
-    SLOT_TAG     = 4'd12,
-    SLOT_AW      = 4'd13,
-    SLOT_DOWN    = 4'd14,
-    SLOT_RESP    = 4'd15
+  typedef enum logic [4:0] {
+    SLOT_FREE    = 5'd0,
+    SLOT_REFUSED = 5'd1,
+    SLOT_PASS    = 5'd2,
+    SLOT_WAIT    = 5'd3,
+    SLOT_LOOKUP  = 5'd4,
+    SLOT_OPEN    = 5'd5,
+    SLOT_OLD     = 5'd6,
+    SLOT_ZERO    = 5'd7,
+    SLOT_INCR    = 5'd8,
+    SLOT_PADS    = 5'd9,
+    SLOT_CIPHER  = 5'd10,
+    SLOT_GEN     = 5'd11,
+    SLOT_TAG     = 5'd12,
+    SLOT_AW      = 5'd13,
+    SLOT_DOWN    = 5'd14,
+    SLOT_RESP    = 5'd15,
+    SLOT_DROP    = 5'd16,
+    SLOT_OVF     = 5'd17
   } slot_state_e;
 
   // Progress of the request of the current state and of the old-line check
   typedef struct packed {
     logic sent;
+    logic stale;
     logic mask_sent;
     logic tag_sent;
     logic ar_sent;
@@ -130,37 +140,12 @@ module bm_trk_write
     beat_mask_t pad_got;
   } slot_flags_t;
 
-  typedef struct packed {
-    logic write;
-    line_addr_t line;
-  } tag_access_t;
-
-  typedef struct packed {
-    line_addr_t line;
-    line_ctr_t ctr;
-    logic zero;
-  } job_t;
-
-  typedef struct packed {
-    logic [S_ID_W-1:0] id;
-    axi_resp_e resp;
-  } b_rsp_t;
-
   function automatic logic in_write_range(chk_slot_t slot);
     return (slot >= CHK_SLOT_W'(CHK_SLOT_WRITE_BASE)) && (slot < CHK_SLOT_W'(CHK_SLOT_REENC_BASE));
   endfunction
 
   function automatic chk_slot_t check_slot(int unsigned slot);
     return CHK_SLOT_W'(CHK_SLOT_WRITE_BASE + slot);
-  endfunction
-
-  function automatic logic [BEAT_W-1:0] lowest_beat(beat_mask_t mask);
-    logic [BEAT_W-1:0] beat;
-    beat = '0;
-    for (int b = BEATS_PER_LINE - 1; b >= 0; b--) begin
-      if (mask[b]) beat = BEAT_W'(b);
-    end
-    return beat;
   endfunction
 
   // Tracker state
@@ -189,7 +174,16 @@ module bm_trk_write
   logic [SLOTS-1:0] r_hit;
   logic [SLOTS-1:0] b_hit;
   logic [SLOTS-1:0] job_done_hit;
+  logic [SLOTS-1:0] ovf_take;
+  logic [SLOTS-1:0] ovf_loaded;
   trk_dep_t release_events;
+
+  // Page re-encryption view per tracker
+  logic [SLOTS-1:0] page_blocked;
+  logic [SLOTS-1:0] held;
+  logic [SLOTS-1:0] page_user;
+  logic [SLOTS-1:0] ovf_want;
+  logic [SLOTS-1:0] mask_waiting;
 
   // Requests and grants of the shared services
   logic [SLOTS-1:0] ctr_want;
@@ -210,15 +204,11 @@ module bm_trk_write
   logic [SLOTS-1:0] job_take;
   logic [SLOTS-1:0] aw_take;
   logic [SLOTS-1:0] b_take;
-  ctr_req_t [SLOTS-1:0] ctr_payload;
-  pad_req_t [SLOTS-1:0] pad_payload;
-  chk_slot_t [SLOTS-1:0] open_payload;
-  mac_chk_req_t [SLOTS-1:0] mask_payload;
-  tag_access_t [SLOTS-1:0] cache_payload;
-  dn_ar_t [SLOTS-1:0] ar_payload;
-  job_t [SLOTS-1:0] job_payload;
-  dn_aw_t [SLOTS-1:0] aw_payload;
-  b_rsp_t [SLOTS-1:0] b_payload;
+  logic [SLOTS-1:0] in_incr;
+  logic [SLOTS-1:0] in_ovf;
+  logic [SLOTS-1:0] in_old;
+  logic [SLOTS-1:0] in_tag;
+  beat_mask_t [SLOTS-1:0] pad_need;
 
   // Data path status
   logic [SLOTS-1:0] w_done;
@@ -316,6 +306,34 @@ module bm_trk_write
         && (flags_q[s].result_done || !flags_q[s].tag_ok);
     assign old_good = flags_q[s].r_ok && flags_q[s].tag_ok && flags_q[s].match;
 
+    // Page re-encryption. A write uses the counter block from its increment to its done, and
+    // every other protected write on the blocked page is held.
+    logic user_state;
+    logic drop_quiet;
+    logic merged;
+
+    assign page_blocked[s] = seq_trk_block_valid_i
+        && (req_q[s].addr[AXI_ADDR_W-1:PAGE_OFFSET_W] == seq_trk_block_page_i);
+    assign user_state = ((state_q[s] == SLOT_INCR) && flags_q[s].sent) || (state_q[s] == SLOT_PADS)
+        || (state_q[s] == SLOT_CIPHER) || (state_q[s] == SLOT_GEN) || (state_q[s] == SLOT_TAG)
+        || (state_q[s] == SLOT_AW) || (state_q[s] == SLOT_DOWN);
+    assign held[s] = page_blocked[s] && protected_kind && !user_state
+        && (state_q[s] != SLOT_FREE) && (state_q[s] != SLOT_RESP);
+    assign page_user[s] = page_blocked[s] && protected_kind && user_state;
+    assign merged = (row_full[s] != ALL_BEATS);
+    assign in_ovf[s] = (state_q[s] == SLOT_OVF);
+    assign ovf_want[s] = in_ovf[s] && !page_blocked[s] && !fail;
+    assign wr_discard_o[s] = (state_q[s] == SLOT_DROP) || ((state_q[s] == SLOT_OLD) && held[s]);
+
+    // A dropped merge waits for everything it sent into the MAC engine and the pad engine, so that
+    // nothing of it lands on the check after the slot is opened again.
+    assign mask_waiting[s] = wr_mac_mask_valid_o && (wr_mac_mask_o.slot == check_slot(s));
+    assign drop_quiet = (!flags_q[s].ar_sent || flags_q[s].r_done)
+        && (!flags_q[s].tag_sent || flags_q[s].tag_done) && !mask_waiting[s]
+        && (flags_q[s].pad_got == (flags_q[s].pad_want & ~flags_q[s].pad_need))
+        && (flags_q[s].result_done || !(flags_q[s].mask_sent && flags_q[s].tag_ok
+        && flags_q[s].r_done));
+
     always_comb begin
       state_d  = state_q[s];
       flags_d  = flags_q[s];
@@ -372,9 +390,13 @@ module bm_trk_write
           end
         end
 
+        // A lookup that was out while the page got blocked is asked again after the release
         SLOT_LOOKUP: begin
           if (ctr_take[s]) flags_d.sent = 1'b1;
-          if (ctr_hit[s]) begin
+          if (ctr_hit[s] && (flags_q[s].stale || held[s])) begin
+            flags_d.sent  = 1'b0;
+            flags_d.stale = 1'b0;
+          end else if (ctr_hit[s]) begin
             if (ctr_wr_rsp_i.err) begin
               resp_d  = AXI_RESP_SLVERR;
               state_d = SLOT_RESP;
@@ -391,13 +413,18 @@ module bm_trk_write
           end else if (fail) begin
             resp_d  = AXI_RESP_SLVERR;
             state_d = SLOT_RESP;
+          end else if (held[s] && flags_q[s].sent) begin
+            flags_d.stale = 1'b1;
           end
         end
 
         // Everything else of the check follows the open into the MAC engine
         SLOT_OPEN: begin
           if (open_take[s]) flags_d.sent = 1'b1;
-          if (open_done_hit[s]) begin
+          if (held[s] && (open_done_hit[s] || !flags_q[s].sent)) begin
+            flags_d = '0;
+            state_d = SLOT_LOOKUP;
+          end else if (open_done_hit[s]) begin
             state_d = SLOT_OLD;
           end else if (fail && !flags_q[s].sent && !open_take[s]) begin
             resp_d  = AXI_RESP_SLVERR;
@@ -433,7 +460,9 @@ module bm_trk_write
           end
 
           // In the fail state only the data read in flight is waited for
-          if (fail && (flags_q[s].r_done || (!flags_q[s].ar_sent && !ar_take[s]))) begin
+          if (held[s]) begin
+            state_d = SLOT_DROP;
+          end else if (fail && (flags_q[s].r_done || (!flags_q[s].ar_sent && !ar_take[s]))) begin
             resp_d  = AXI_RESP_SLVERR;
             state_d = SLOT_RESP;
           end else if (old_complete) begin
@@ -447,24 +476,49 @@ module bm_trk_write
           end
         end
 
+        // Merge dropped on a blocked page
+        SLOT_DROP: begin
+          if (r_hit[s] && mem_data_r_i.last) flags_d.r_done = 1'b1;
+          if (cache_hit[s]) flags_d.tag_done = 1'b1;
+          if (result_hit[s]) flags_d.result_done = 1'b1;
+          if (fail && (flags_q[s].r_done || !flags_q[s].ar_sent)) begin
+            resp_d  = AXI_RESP_SLVERR;
+            state_d = SLOT_RESP;
+          end else if (drop_quiet) begin
+            flags_d = '0;
+            state_d = SLOT_LOOKUP;
+          end
+        end
+
         // The line was never written, so the merge keeps zeros
         SLOT_ZERO: begin
           if (fail) begin
             resp_d  = AXI_RESP_SLVERR;
             state_d = SLOT_RESP;
+          end else if (held[s]) begin
+            flags_d = '0;
+            zero_d  = 1'b0;
+            state_d = SLOT_LOOKUP;
           end else if (w_done[s]) begin
             flags_d.sent = 1'b0;
             state_d = SLOT_INCR;
           end
         end
 
-        // An overflowing minor changes nothing and the write fails
+        // An increment is done only when the counter manager answers it. An error fails the write
+        // before anything is made with the new counter, and an overflow asks for re-encryption of
+        // the page, or waits for the release when the page is already blocked. A partial write
+        // then merges again from a new lookup, since its merge only read the old counter.
         SLOT_INCR: begin
           if (ctr_take[s]) flags_d.sent = 1'b1;
           if (ctr_hit[s]) begin
-            if (ctr_wr_rsp_i.err || ctr_wr_rsp_i.overflow) begin
+            if (ctr_wr_rsp_i.err) begin
               resp_d  = AXI_RESP_SLVERR;
               state_d = SLOT_RESP;
+            end else if (ctr_wr_rsp_i.overflow) begin
+              flags_d = '0;
+              if (!page_blocked[s]) state_d = SLOT_OVF;
+              else if (merged) state_d = SLOT_LOOKUP;
             end else begin
               ctr_load = 1'b1;
               flags_d.pad_need = ALL_BEATS;
@@ -542,6 +596,16 @@ module bm_trk_write
 
         SLOT_RESP: begin
           if (b_take[s]) state_d = SLOT_FREE;
+        end
+
+        // A block of the page that another write asked for serves this one as well
+        SLOT_OVF: begin
+          if (fail) begin
+            resp_d  = AXI_RESP_SLVERR;
+            state_d = SLOT_RESP;
+          end else if (ovf_take[s] || (page_blocked[s] && !ovf_loaded[s])) begin
+            state_d = merged ? SLOT_LOOKUP : SLOT_INCR;
+          end
         end
 
         default: state_d = SLOT_FREE;
@@ -622,95 +686,24 @@ module bm_trk_write
     end
 
     // Service requests
-    assign ctr_want[s] = (state_q[s] == SLOT_LOOKUP || state_q[s] == SLOT_INCR) && !flags_q[s].sent;
-    assign ctr_payload[s] = '{
-            op: (state_q[s] == SLOT_INCR) ? CTR_OP_INCREMENT : CTR_OP_LOOKUP,
-            slot: check_slot(s),
-            line_addr: slot_line
-        };
-
+    assign ctr_want[s] = (state_q[s] == SLOT_LOOKUP || state_q[s] == SLOT_INCR) && !flags_q[s].sent
+        && !held[s];
     assign pad_want[s] = (flags_q[s].pad_need != '0)
-        && (state_q[s] == SLOT_OLD || state_q[s] == SLOT_PADS);
-    assign pad_payload[s] = '{
-            line_addr: slot_line,
-            major: ctr_q[s].major,
-            minor: ctr_q[s].minor,
-            block: lowest_beat(flags_q[s].pad_need),
-            dest: '{
-                slot: check_slot(s),
-                beat: lowest_beat(flags_q[s].pad_need),
-                old_ctr: (state_q[s] == SLOT_OLD)
-            }
-        };
-
-    assign open_want[s] = (state_q[s] == SLOT_OPEN) && !flags_q[s].sent;
-    assign open_payload[s] = check_slot(s);
-
-    assign mask_want[s] = (state_q[s] == SLOT_OLD) && !flags_q[s].mask_sent;
-    assign mask_payload[s] = '{
-            slot: check_slot(s),
-            line_addr: slot_line,
-            major: ctr_q[s].major,
-            minor: ctr_q[s].minor
-        };
-
-    assign cache_want[s] = ((state_q[s] == SLOT_OLD) && !flags_q[s].tag_sent)
+        && (state_q[s] == SLOT_OLD || state_q[s] == SLOT_PADS) && !held[s];
+    assign open_want[s] = (state_q[s] == SLOT_OPEN) && !flags_q[s].sent && !held[s];
+    assign mask_want[s] = (state_q[s] == SLOT_OLD) && !flags_q[s].mask_sent && !held[s];
+    assign cache_want[s] = ((state_q[s] == SLOT_OLD) && !flags_q[s].tag_sent && !held[s])
         || ((state_q[s] == SLOT_TAG) && !flags_q[s].sent);
-    assign cache_payload[s] = '{write: (state_q[s] == SLOT_TAG), line: slot_line};
-
-    assign ar_want[s] = (state_q[s] == SLOT_OLD) && !flags_q[s].ar_sent;
-    assign ar_payload[s] = '{
-            slot: check_slot(s),
-            pass: 1'b0,
-            id: req_q[s].id,
-            addr: {slot_line, LINE_OFFSET_W'(0)},
-            len: LINE_LEN,
-            size: LINE_SIZE,
-            burst: AXI_BURST_INCR,
-            lock: 1'b0,
-            cache: DATA_CACHE,
-            prot: '0,
-            qos: '0
-        };
-
+    assign ar_want[s] = (state_q[s] == SLOT_OLD) && !flags_q[s].ar_sent && !held[s];
     assign job_want[s] = (state_q[s] == SLOT_CIPHER) && !flags_q[s].sent;
-    assign job_payload[s] = '{line: slot_line, ctr: ctr_q[s], zero: zero_q[s]};
-
-    always_comb begin
-      if (req_q[s].kind == TRK_PASS) begin
-        aw_payload[s] = '{
-            slot: SLOT_W'(s),
-            pass: 1'b1,
-            id: req_q[s].id,
-            addr: req_q[s].addr,
-            len: req_q[s].len,
-            size: req_q[s].size,
-            burst: req_q[s].burst,
-            lock: req_q[s].lock,
-            cache: req_q[s].cache,
-            prot: req_q[s].prot,
-            qos: req_q[s].qos
-        };
-      end else begin
-        aw_payload[s] = '{
-            slot: SLOT_W'(s),
-            pass: 1'b0,
-            id: req_q[s].id,
-            addr: {slot_line, LINE_OFFSET_W'(0)},
-            len: LINE_LEN,
-            size: LINE_SIZE,
-            burst: AXI_BURST_INCR,
-            lock: 1'b0,
-            cache: DATA_CACHE,
-            prot: '0,
-            qos: '0
-        };
-      end
-    end
 
     // B waits for the last W beat as well, since AXI allows no B before it
     assign b_want[s] = (state_q[s] == SLOT_RESP) && !pred_valid_q[s] && w_done[s];
-    assign b_payload[s] = '{id: req_q[s].id, resp: resp_q[s]};
+
+    assign in_incr[s] = (state_q[s] == SLOT_INCR);
+    assign in_old[s] = (state_q[s] == SLOT_OLD);
+    assign in_tag[s] = (state_q[s] == SLOT_TAG);
+    assign pad_need[s] = flags_q[s].pad_need;
 
     assign wr_free_o[s] = (state_q[s] == SLOT_FREE);
     assign wr_active_line_o[s] = slot_line;
@@ -719,6 +712,52 @@ module bm_trk_write
   end
 
   assign wr_done_o = done_q;
+  assign wr_page_busy_o = |page_user;
+
+  // Re-encryption requests. One page is offered at a time and stays on offer until taken. The
+  // register is not refilled in the cycle it is taken, so the next pick already sees the block
+  // of that page and leaves out the writes that wait on it.
+  logic ovf_valid_q;
+  logic [SLOT_W-1:0] ovf_slot_q;
+  page_addr_t ovf_page_q;
+  logic [SLOTS-1:0] ovf_grant;
+  logic [SLOT_W-1:0] ovf_index;
+  logic ovf_grant_valid;
+  logic ovf_load;
+
+  bm_rr_arb #(
+      .NUM_REQS(SLOTS)
+  ) u_ovf_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ovf_want),
+      .advance_i    (ovf_load),
+      .grant_o      (ovf_grant),
+      .grant_index_o(ovf_index),
+      .grant_valid_o(ovf_grant_valid)
+  );
+
+  assign ovf_load = ovf_grant_valid && !ovf_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ovf_valid_q <= 1'b0;
+    end else if (ovf_load || ovf_valid_q) begin
+      ovf_valid_q <= !cfg_i.fail && (ovf_load || !seq_trk_ovf_ready_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ovf_load) begin
+      ovf_slot_q <= ovf_index;
+      ovf_page_q <= req_q[ovf_index].addr[AXI_ADDR_W-1:PAGE_OFFSET_W];
+    end
+  end
+
+  assign ovf_loaded = {SLOTS{ovf_valid_q}} & (SLOTS'(1) << ovf_slot_q);
+  assign ovf_take = ovf_loaded & {SLOTS{seq_trk_ovf_ready_i}};
+  assign trk_seq_ovf_valid_o = ovf_valid_q;
+  assign trk_seq_ovf_page_o = ovf_page_q;
 
   // Pass-through AWs leave in allocation order, so their W beats follow s_axi W in order
   logic pass_head_valid;
@@ -749,307 +788,97 @@ module bm_trk_write
 
   assign pass_pop = pass_head_valid && aw_take[pass_head];
 
-  // Counter requests
-  logic [SLOT_W-1:0] unused_ctr_slot;
+  // Shared services and the data path
 
-  bm_trk_wpick #(
-      .NUM_SLOTS(SLOTS),
-      .WIDTH    ($bits(ctr_req_t))
-  ) u_ctr_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (ctr_want),
-      .payload_i    (ctr_payload),
-      .take_o       (ctr_take),
-      .out_valid_o  (wr_ctr_valid_o),
-      .out_slot_o   (unused_ctr_slot),
-      .out_payload_o(wr_ctr_req_o),
-      .out_ready_i  (ctr_wr_ready_i)
+  bm_trk_write_service u_service (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_i               (cfg_i),
+      .req_i               (req_q),
+      .ctr_i               (ctr_q),
+      .zero_i              (zero_q),
+      .resp_i              (resp_q),
+      .pad_need_i          (pad_need),
+      .in_incr_i           (in_incr),
+      .in_old_i            (in_old),
+      .in_tag_i            (in_tag),
+      .ctr_want_i          (ctr_want),
+      .pad_want_i          (pad_want),
+      .open_want_i         (open_want),
+      .mask_want_i         (mask_want),
+      .cache_want_i        (cache_want),
+      .ar_want_i           (ar_want),
+      .job_want_i          (job_want),
+      .aw_want_i           (aw_want),
+      .b_want_i            (b_want),
+      .cache_hit_i         (cache_hit),
+      .ctr_take_o          (ctr_take),
+      .pad_take_o          (pad_take),
+      .open_take_o         (open_take),
+      .mask_take_o         (mask_take),
+      .cache_take_o        (cache_take),
+      .ar_take_o           (ar_take),
+      .job_take_o          (job_take),
+      .aw_take_o           (aw_take),
+      .b_take_o            (b_take),
+      .w_done_o            (w_done),
+      .row_full_o          (row_full),
+      .job_done_valid_o    (job_done_valid),
+      .job_done_slot_o     (job_done_slot),
+      .wr_alloc_valid_i    (wr_alloc_valid_i),
+      .wr_alloc_slot_i     (wr_alloc_slot_i),
+      .wr_alloc_req_i      (wr_alloc_req_i),
+      .s_axi_wvalid_i      (s_axi_wvalid_i),
+      .s_axi_wready_o      (s_axi_wready_o),
+      .s_axi_wdata_i       (s_axi_wdata_i),
+      .s_axi_wstrb_i       (s_axi_wstrb_i),
+      .s_axi_wlast_i       (s_axi_wlast_i),
+      .s_axi_bvalid_o      (s_axi_bvalid_o),
+      .s_axi_bready_i      (s_axi_bready_i),
+      .s_axi_bid_o         (s_axi_bid_o),
+      .s_axi_bresp_o       (s_axi_bresp_o),
+      .wr_ctr_valid_o      (wr_ctr_valid_o),
+      .wr_ctr_req_o        (wr_ctr_req_o),
+      .ctr_wr_ready_i      (ctr_wr_ready_i),
+      .wr_pad_valid_o      (wr_pad_valid_o),
+      .wr_pad_req_o        (wr_pad_req_o),
+      .pad_wr_ready_i      (pad_wr_ready_i),
+      .pad_wr_valid_i      (pad_wr_valid_i),
+      .pad_wr_rsp_i        (pad_wr_rsp_i),
+      .wr_mac_open_valid_o (wr_mac_open_valid_o),
+      .wr_mac_open_slot_o  (wr_mac_open_slot_o),
+      .mac_wr_open_ready_i (mac_wr_open_ready_i),
+      .wr_mac_mask_valid_o (wr_mac_mask_valid_o),
+      .wr_mac_mask_o       (wr_mac_mask_o),
+      .mac_wr_mask_ready_i (mac_wr_mask_ready_i),
+      .wr_mac_tag_valid_o  (wr_mac_tag_valid_o),
+      .wr_mac_tag_slot_o   (wr_mac_tag_slot_o),
+      .wr_mac_tag_o        (wr_mac_tag_o),
+      .wr_mac_gen_valid_o  (wr_mac_gen_valid_o),
+      .wr_mac_gen_beat_o   (wr_mac_gen_beat_o),
+      .mac_wr_gen_ready_i  (mac_wr_gen_ready_i),
+      .mac_wr_gen_valid_i  (mac_wr_gen_valid_i),
+      .mac_wr_gen_rsp_i    (mac_wr_gen_rsp_i),
+      .wr_cache_req_valid_o(wr_cache_req_valid_o),
+      .wr_cache_req_o      (wr_cache_req_o),
+      .cache_wr_req_ready_i(cache_wr_req_ready_i),
+      .cache_wr_rsp_i      (cache_wr_rsp_i),
+      .wr_mem_ar_valid_o   (wr_mem_ar_valid_o),
+      .wr_mem_ar_o         (wr_mem_ar_o),
+      .mem_wr_ar_ready_i   (mem_wr_ar_ready_i),
+      .mem_data_r_valid_i  (mem_data_r_valid_i),
+      .mem_data_r_i        (mem_data_r_i),
+      .trk_mem_aw_valid_o  (trk_mem_aw_valid_o),
+      .trk_mem_aw_o        (trk_mem_aw_o),
+      .mem_trk_aw_ready_i  (mem_trk_aw_ready_i),
+      .trk_mem_w_valid_o   (trk_mem_w_valid_o),
+      .trk_mem_w_o         (trk_mem_w_o),
+      .mem_trk_w_ready_i   (mem_trk_w_ready_i)
   );
 
-  // Pad requests
-  logic [SLOT_W-1:0] unused_pad_slot;
-
-  bm_trk_wpick #(
-      .NUM_SLOTS(SLOTS),
-      .WIDTH    ($bits(pad_req_t))
-  ) u_pad_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (pad_want),
-      .payload_i    (pad_payload),
-      .take_o       (pad_take),
-      .out_valid_o  (wr_pad_valid_o),
-      .out_slot_o   (unused_pad_slot),
-      .out_payload_o(wr_pad_req_o),
-      .out_ready_i  (pad_wr_ready_i)
-  );
-
-  // Check opens and masks
-  logic [SLOT_W-1:0] unused_open_slot;
-  logic [SLOT_W-1:0] unused_mask_slot;
-
-  bm_trk_wpick #(
-      .NUM_SLOTS(SLOTS),
-      .WIDTH    ($bits(chk_slot_t))
-  ) u_open_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (open_want),
-      .payload_i    (open_payload),
-      .take_o       (open_take),
-      .out_valid_o  (wr_mac_open_valid_o),
-      .out_slot_o   (unused_open_slot),
-      .out_payload_o(wr_mac_open_slot_o),
-      .out_ready_i  (mac_wr_open_ready_i)
-  );
-
-  bm_trk_wpick #(
-      .NUM_SLOTS(SLOTS),
-      .WIDTH    ($bits(mac_chk_req_t))
-  ) u_mask_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (mask_want),
-      .payload_i    (mask_payload),
-      .take_o       (mask_take),
-      .out_valid_o  (wr_mac_mask_valid_o),
-      .out_slot_o   (unused_mask_slot),
-      .out_payload_o(wr_mac_mask_o),
-      .out_ready_i  (mac_wr_mask_ready_i)
-  );
-
-  // Old-line reads
-  logic [SLOT_W-1:0] unused_ar_slot;
-
-  bm_trk_wpick #(
-      .NUM_SLOTS(SLOTS),
-      .WIDTH    ($bits(dn_ar_t))
-  ) u_ar_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (ar_want),
-      .payload_i    (ar_payload),
-      .take_o       (ar_take),
-      .out_valid_o  (wr_mem_ar_valid_o),
-      .out_slot_o   (unused_ar_slot),
-      .out_payload_o(wr_mem_ar_o),
-      .out_ready_i  (mem_wr_ar_ready_i)
-  );
-
-  // Downstream AWs
-  logic [SLOT_W-1:0] unused_aw_slot;
-
-  bm_trk_wpick #(
-      .NUM_SLOTS(SLOTS),
-      .WIDTH    ($bits(dn_aw_t))
-  ) u_aw_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (aw_want),
-      .payload_i    (aw_payload),
-      .take_o       (aw_take),
-      .out_valid_o  (trk_mem_aw_valid_o),
-      .out_slot_o   (unused_aw_slot),
-      .out_payload_o(trk_mem_aw_o),
-      .out_ready_i  (mem_trk_aw_ready_i)
-  );
-
-  // Upstream B
-  logic [SLOT_W-1:0] unused_b_slot;
-  b_rsp_t b_out;
-
-  bm_trk_wpick #(
-      .NUM_SLOTS(SLOTS),
-      .WIDTH    ($bits(b_rsp_t))
-  ) u_b_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (b_want),
-      .payload_i    (b_payload),
-      .take_o       (b_take),
-      .out_valid_o  (s_axi_bvalid_o),
-      .out_slot_o   (unused_b_slot),
-      .out_payload_o(b_out),
-      .out_ready_i  (s_axi_bready_i)
-  );
-
-  assign s_axi_bid_o   = b_out.id;
-  assign s_axi_bresp_o = b_out.resp;
-
-  // MAC-line accesses. The picked access is registered once more while its MAC-line address
-  // is formed, which keeps the add off the arbitration path.
-  logic tag_pick_valid;
-  logic [SLOT_W-1:0] tag_pick_slot;
-  tag_access_t tag_pick;
-  logic tag_pick_ready;
-  logic tag_out_load;
-  logic tag_out_valid_q;
-  meta_req_t tag_out_q;
-  tag_t stored_tag;
-  line_addr_t region_mask;
-
-  bm_trk_wpick #(
-      .NUM_SLOTS(SLOTS),
-      .WIDTH    ($bits(tag_access_t))
-  ) u_cache_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (cache_want),
-      .payload_i    (cache_payload),
-      .take_o       (cache_take),
-      .out_valid_o  (tag_pick_valid),
-      .out_slot_o   (tag_pick_slot),
-      .out_payload_o(tag_pick),
-      .out_ready_i  (tag_pick_ready)
-  );
-
-  assign tag_pick_ready = !tag_out_valid_q || cache_wr_req_ready_i;
-  assign tag_out_load = tag_pick_valid && tag_pick_ready;
-
-  // The region base is aligned to the region size, so the region offset of a line is its low
-  // bits and needs no subtraction.
-  assign region_mask = ~({LINE_ADDR_W{1'b1}} << (cfg_i.region_log2 - REGION_LOG2_W'(LINE_OFFSET_W)));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_out_valid_q <= 1'b0;
-    end else if (tag_out_load || (tag_out_valid_q && cache_wr_req_ready_i)) begin
-      tag_out_valid_q <= tag_pick_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tag_out_load) begin
-      tag_out_q.op <= tag_pick.write ? META_OP_WRITE : META_OP_READ;
-      tag_out_q.cls <= META_CLASS_MAC;
-      tag_out_q.line_addr <= cfg_i.mac_base_line + ((tag_pick.line & region_mask) >> 3);
-      tag_out_q.word <= tag_pick.line[2:1];
-      tag_out_q.wmask <= tag_pick.line[0] ? 2'b10 : 2'b01;
-      tag_out_q.wdata <= '0;
-      tag_out_q.tag <= check_slot(0) + META_TAG_W'(tag_pick_slot);
-    end
-  end
-
-  // New tags wait here between generation and the MAC-line write
-  bm_ram_1r1w #(
-      .DEPTH(SLOTS),
-      .WIDTH(TAG_W)
-  ) u_tags (
-      .clk_i         (clk_i),
-      .read_enable_i (tag_out_load && tag_pick.write),
-      .read_addr_i   (tag_pick_slot),
-      .rdata_o       (stored_tag),
-      .write_enable_i(mac_wr_gen_valid_i && in_write_range(mac_wr_gen_rsp_i.dest)),
-      .write_addr_i  (mac_wr_gen_rsp_i.dest[SLOT_W-1:0]),
-      .wdata_i       (mac_wr_gen_rsp_i.tag)
-  );
-
-  assign wr_cache_req_valid_o = tag_out_valid_q;
-
-  always_comb begin
-    wr_cache_req_o = tag_out_q;
-    wr_cache_req_o.wdata = {stored_tag, stored_tag};
-  end
-
-  // Stored tags of old lines go to the check
-  logic tag_read_hit;
-  logic tag_valid_q;
-  chk_slot_t tag_slot_q;
-  tag_t tag_q;
-  logic tag_half;
-
-  assign tag_read_hit = (|cache_hit) && !cache_wr_rsp_i.err
-      && (state_q[cache_wr_rsp_i.tag[SLOT_W-1:0]] == SLOT_OLD);
-  assign tag_half = req_q[cache_wr_rsp_i.tag[SLOT_W-1:0]].addr[LINE_OFFSET_W];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_valid_q <= 1'b0;
-    end else if (tag_read_hit || tag_valid_q) begin
-      tag_valid_q <= tag_read_hit;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tag_read_hit) begin
-      tag_slot_q <= cache_wr_rsp_i.tag;
-      tag_q <= tag_half ? cache_wr_rsp_i.rdata[2*TAG_W-1:TAG_W] : cache_wr_rsp_i.rdata[TAG_W-1:0];
-    end
-  end
-
-  assign wr_mac_tag_valid_o = tag_valid_q;
-  assign wr_mac_tag_slot_o = tag_slot_q;
-  assign wr_mac_tag_o = tag_q;
-
-  // Cipher jobs and the data path
-  logic job_valid;
-  logic [SLOT_W-1:0] job_slot;
-  job_t job;
-  logic job_ready;
-
-  bm_trk_wpick #(
-      .NUM_SLOTS(SLOTS),
-      .WIDTH    ($bits(job_t))
-  ) u_job_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (job_want),
-      .payload_i    (job_payload),
-      .take_o       (job_take),
-      .out_valid_o  (job_valid),
-      .out_slot_o   (job_slot),
-      .out_payload_o(job),
-      .out_ready_i  (job_ready)
-  );
-
-  bm_trk_wdata u_wdata (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cfg_fail_i        (cfg_i.fail),
-      .wr_alloc_valid_i  (wr_alloc_valid_i),
-      .wr_alloc_slot_i   (wr_alloc_slot_i),
-      .wr_alloc_req_i    (wr_alloc_req_i),
-      .s_axi_wvalid_i    (s_axi_wvalid_i),
-      .s_axi_wready_o    (s_axi_wready_o),
-      .s_axi_wdata_i     (s_axi_wdata_i),
-      .s_axi_wstrb_i     (s_axi_wstrb_i),
-      .s_axi_wlast_i     (s_axi_wlast_i),
-      .w_done_o          (w_done),
-      .row_full_o        (row_full),
-      .mem_data_r_valid_i(mem_data_r_valid_i),
-      .mem_data_r_i      (mem_data_r_i),
-      .pad_wr_valid_i    (pad_wr_valid_i),
-      .pad_wr_rsp_i      (pad_wr_rsp_i),
-      .job_valid_i       (job_valid),
-      .job_slot_i        (job_slot),
-      .job_line_i        (job.line),
-      .job_ctr_i         (job.ctr),
-      .job_zero_i        (job.zero),
-      .job_ready_o       (job_ready),
-      .job_done_valid_o  (job_done_valid),
-      .job_done_slot_o   (job_done_slot),
-      .wr_mac_gen_valid_o(wr_mac_gen_valid_o),
-      .wr_mac_gen_beat_o (wr_mac_gen_beat_o),
-      .mac_wr_gen_ready_i(mac_wr_gen_ready_i),
-      .trk_mem_aw_valid_i(trk_mem_aw_valid_o),
-      .trk_mem_aw_i      (trk_mem_aw_o),
-      .mem_trk_aw_ready_i(mem_trk_aw_ready_i),
-      .trk_mem_w_valid_o (trk_mem_w_valid_o),
-      .trk_mem_w_o       (trk_mem_w_o),
-      .mem_trk_w_ready_i (mem_trk_w_ready_i)
-  );
-
-  // Only the checker looks at these
   logic unused_write_signals;
   assign unused_write_signals = ^{
-    unused_ctr_slot,
-    unused_pad_slot,
-    unused_open_slot,
-    unused_mask_slot,
-    unused_ar_slot,
-    unused_aw_slot,
-    unused_b_slot,
+    ovf_grant,
     unused_pass_count,
     unused_pass_push_ready,
     cfg_i,

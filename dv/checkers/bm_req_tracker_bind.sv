@@ -64,5 +64,14 @@ bind bm_req_tracker bm_req_tracker_checker #(
     .tag_fault             (tag_fault),
     .read_fault            (read_fault),
     .write_fault           (write_fault),
-    .clock_enable          (clock_enable)
+    .clock_enable          (clock_enable),
+    .ctr_trk_rsp_err       (ctr_trk_rsp_i.err),
+    .ctr_trk_rsp_overflow  (ctr_trk_rsp_i.overflow),
+    .ctr_trk_rsp_slot      (ctr_trk_rsp_i.slot),
+    .trk_seq_ovf_valid_o   (trk_seq_ovf_valid_o),
+    .trk_seq_ovf_page_o    (trk_seq_ovf_page_o),
+    .seq_trk_ovf_ready_i   (seq_trk_ovf_ready_i),
+    .seq_trk_block_valid_i (seq_trk_block_valid_i),
+    .seq_trk_block_page_i  (seq_trk_block_page_i),
+    .trk_seq_page_busy_o   (trk_seq_page_busy_o)
 );

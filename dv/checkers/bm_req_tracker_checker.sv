@@ -73,7 +73,17 @@ module bm_req_tracker_checker
     input logic                                tag_fault,
     input logic                                read_fault,
     input logic                                write_fault,
-    input logic                                clock_enable
+    input logic                                clock_enable,
+    // re-encryption sequencer
+    input logic                                ctr_trk_rsp_err,
+    input logic                                ctr_trk_rsp_overflow,
+    input chk_slot_t                           ctr_trk_rsp_slot,
+    input logic                                trk_seq_ovf_valid_o,
+    input page_addr_t                          trk_seq_ovf_page_o,
+    input logic                                seq_trk_ovf_ready_i,
+    input logic                                seq_trk_block_valid_i,
+    input page_addr_t                          seq_trk_block_page_i,
+    input logic                                trk_seq_page_busy_o
 );
 
   localparam int unsigned NUM_IDS = 2 ** S_ID_W;
@@ -337,6 +347,135 @@ module bm_req_tracker_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) normal_lost < LOST_BOUND)
   else $error("normal burst lost %0d free cycles in a row", normal_lost);
 
+  // Page re-encryption
+
+  logic ovf_fire;
+  logic [WRITE_SLOT_W-1:0] rsp_write_slot;
+  logic incr_answer;
+
+  assign ovf_fire = trk_seq_ovf_valid_o && seq_trk_ovf_ready_i;
+  assign rsp_write_slot = WRITE_SLOT_W'(ctr_trk_rsp_slot);
+  assign incr_answer = ctr_trk_valid_i && (ctr_trk_rsp_slot >= chk_slot_t'(CHK_SLOT_WRITE_BASE))
+      && (ctr_trk_rsp_slot < chk_slot_t'(CHK_SLOT_REENC_BASE)) && u_write.in_incr[rsp_write_slot]
+      && !cfg_i.fail;
+
+  // What the tracker relies on from the sequencer
+  a_seq_ready_only_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_trk_ovf_ready_i |-> !seq_trk_block_valid_i)
+  else $error("sequencer takes an overflow while a page is blocked");
+
+  a_seq_block_after_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || cfg_i.fail)
+      ovf_fire |=> seq_trk_block_valid_i && seq_trk_block_page_i == $past(trk_seq_ovf_page_o))
+  else $error("page not blocked in the cycle after its overflow was taken");
+
+  a_block_page_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_trk_block_valid_i && $past(seq_trk_block_valid_i) |-> $stable(seq_trk_block_page_i))
+  else $error("blocked page changed while blocked");
+
+  // Overflow requests
+  a_ovf_held_until_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || cfg_i.fail)
+      trk_seq_ovf_valid_o && !seq_trk_ovf_ready_i |=> trk_seq_ovf_valid_o
+      && $stable(trk_seq_ovf_page_o))
+  else $error("overflow request withdrawn or changed before it was taken");
+
+  a_ovf_other_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trk_seq_ovf_valid_o && seq_trk_block_valid_i |-> trk_seq_ovf_page_o != seq_trk_block_page_i)
+  else $error("overflow request for the page that is already blocked");
+
+  a_ovf_from_waiting_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trk_seq_ovf_valid_o |-> (u_write.ovf_loaded & u_write.in_ovf) != '0)
+  else $error("overflow request without a write waiting for it");
+
+  // Held requests start no counter access, tag read or data read
+  a_held_read_no_counter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_read.held & u_read.ctr_take_hit[N-1:0]) == '0)
+  else $error("counter lookup picked for a held read");
+
+  a_held_read_no_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_read.held & u_read.tag_take_hit[N-1:0]) == '0)
+  else $error("stored-tag read picked for a held read");
+
+  a_held_read_no_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_read.held & u_read.ar_hit) == '0
+      && !(u_read.fast_valid && u_read.alloc_blocked && rd_alloc_req.kind == TRK_PROTECTED))
+  else $error("data read issued for a held read");
+
+  a_held_read_no_pad_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_read.held & (u_read.pad_take_hit | u_read.mask_take_hit)) == '0)
+  else $error("pad or mask picked for a held read");
+
+  a_held_write_no_counter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (u_write.held & u_write.ctr_take) == '0)
+  else $error("counter lookup or increment picked for a held write");
+
+  a_held_write_no_merge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_write.held & (u_write.ar_take | u_write.mask_take | u_write.open_take | u_write.pad_take))
+      == '0)
+  else $error("merge step picked for a held write");
+
+  a_restarted_read_reopens :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_read.redo_q & (u_read.ar_hit | u_read.ctr_take_hit[N-1:0] | u_read.tag_take_hit[N-1:0]))
+      == '0)
+  else $error("held read starts over before its check is opened again");
+
+  // Users of the blocked page
+  a_busy_only_while_blocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trk_seq_page_busy_o |-> $past(seq_trk_block_valid_i))
+  else $error("page busy without a blocked page");
+
+  a_busy_covers_users :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_read.page_user != '0 || u_write.page_user != '0 |=> trk_seq_page_busy_o)
+  else $error("a user of the blocked page is not reported busy");
+
+  a_user_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_read.page_user & u_read.held) == '0 && (u_write.page_user & u_write.held) == '0)
+  else $error("tracker both held and a user of the blocked page");
+
+  // Increment answers. An error ends the write at once, and an overflow never does.
+  a_incr_error_ends_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      incr_answer && ctr_trk_rsp_err |=> wr_done[$past(rsp_write_slot)])
+  else $error("write goes on after its increment answered an error");
+
+  a_incr_overflow_retries :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      incr_answer && ctr_trk_rsp_overflow && !ctr_trk_rsp_err |=> !wr_done[$past(rsp_write_slot)])
+  else $error("write ended by an overflowing increment");
+
+  c_ovf_taken :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ovf_fire);
+
+  c_read_reopened :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_read.open_sent_hit != '0);
+
+  c_read_data_dropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (u_read.data_stale_q & u_read.data_hit) != '0);
+
+  c_lookup_dropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_read.ctr_rsp_hit & u_read.ctr_drop) != '0 || (u_write.ctr_hit & u_write.held) != '0);
+
+  c_merge_dropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_write.wr_discard_o != '0);
+
+  c_busy_seen :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $fell(trk_seq_page_busy_o));
+
   // Unit clock gate
 
   localparam int unsigned IDLE_CYCLES = 16;
@@ -349,26 +488,31 @@ module bm_req_tracker_checker
   cfg_t cfg_q;
   logic quiet;
 
-  assign read_request_load = u_read.ctr_take || u_read.tag_take || u_read.mask_take
-      || u_read.pad_take || u_read.ctr_out_valid_q || u_read.cache_out_valid_q
-      || u_read.mask_out_valid_q || u_read.pad_out_valid_q || u_read.open_valid_q
-      || u_read.tag_fwd_valid_q;
+  assign read_request_load = (u_read.ctr_take_hit != '0) || (u_read.tag_take_hit != '0)
+      || (u_read.mask_take_hit != '0) || (u_read.pad_take_hit != '0)
+      || u_read.u_service.u_ctr_pick.out_valid_q || u_read.u_service.u_tag_pick.out_valid_q
+      || u_read.u_service.u_mask_pick.out_valid_q || u_read.u_service.u_pad_pick.out_valid_q
+      || u_read.u_service.u_reopen_pick.out_valid_q || u_read.u_service.open_valid_q
+      || u_read.u_service.tag_fwd_valid_q;
 
   assign write_request_load = (u_write.ctr_take != '0) || (u_write.pad_take != '0)
       || (u_write.open_take != '0) || (u_write.mask_take != '0) || (u_write.cache_take != '0)
       || (u_write.ar_take != '0) || (u_write.job_take != '0) || (u_write.aw_take != '0)
-      || (u_write.b_take != '0) || u_write.tag_pick_valid || u_write.tag_out_valid_q
-      || u_write.tag_valid_q || u_write.job_valid;
+      || (u_write.b_take != '0) || u_write.u_service.tag_pick_valid
+      || u_write.u_service.tag_out_valid_q || u_write.u_service.tag_valid_q
+      || u_write.u_service.job_valid || u_write.ovf_valid_q;
 
   assign read_stream_load = u_read.u_rresp.issue || u_read.u_rresp.s1_valid_q
       || u_read.u_rresp.out_valid_q || u_read.u_rresp.skid_valid_q
       || u_read.u_rresp.stream_active_q || u_read.u_rresp.pass_active_q
       || u_read.u_rresp.data_write || u_read.u_rresp.pad_write || u_read.u_rresp.line_beat;
 
-  assign write_data_load = u_write.u_wdata.w_push || u_write.u_wdata.beat_take
-      || u_write.u_wdata.row_write || u_write.u_wdata.old_write || u_write.u_wdata.pad_write
-      || u_write.u_wdata.cipher_issue || u_write.u_wdata.cipher_valid_q || u_write.u_wdata.w_read
-      || u_write.u_wdata.out_valid_q || u_write.u_wdata.wready_q != u_write.u_wdata.wready_next;
+  assign write_data_load = u_write.u_service.u_wdata.w_push
+      || u_write.u_service.u_wdata.beat_take || u_write.u_service.u_wdata.row_write
+      || u_write.u_service.u_wdata.old_write || u_write.u_service.u_wdata.pad_write
+      || u_write.u_service.u_wdata.cipher_issue || u_write.u_service.u_wdata.cipher_valid_q
+      || u_write.u_service.u_wdata.w_read || u_write.u_service.u_wdata.out_valid_q
+      || u_write.u_service.u_wdata.wready_q != u_write.u_service.u_wdata.wready_next;
 
   gate_covers_allocation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -398,7 +542,8 @@ module bm_req_tracker_checker
   assign quiet = !s_axi_arvalid_i && !s_axi_awvalid_i && !s_axi_wvalid_i && !ctr_trk_valid_i
       && !pad_trk_valid_i && !mac_trk_result_valid_i && !mac_trk_gen_valid_i
       && !cache_trk_rsp_valid_i && !mem_data_r_valid_i && !mem_trk_b_valid_i && trk_ctrl_idle_o
-      && !s_axi_bvalid_o && ctrl_trk_accept_i == accept_q && cfg_i == cfg_q;
+      && !s_axi_bvalid_o && ctrl_trk_accept_i == accept_q && cfg_i == cfg_q
+      && !trk_seq_page_busy_o && !trk_seq_ovf_valid_o;
 
   always_ff @(posedge clk_i) begin
     accept_q <= ctrl_trk_accept_i;
