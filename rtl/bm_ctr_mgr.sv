@@ -1,9 +1,10 @@
 // Counter manager: turns tracker lookups and increments into word reads and writes of the page's
 // counter block in the metadata cache. Each accepted request takes an entry of a small table,
 // issues its one or two reads, and is finished out of order as its cache responses come back,
-// so hits pass misses. An increment writes the updated word back before any later request to the
-// same block may issue its reads, which keeps increments of one block from overlapping. We also
-// prefetch ahead of sequential reads, the next page's counter block and a MAC line a few lines on.
+// so hits pass misses. An increment hands its updated word to the cache before any later request
+// to the same block may issue its reads, and is answered only once the cache has answered that
+// write. We also prefetch ahead of sequential reads, the next page's counter block and a MAC line
+// a few lines on.
 module bm_ctr_mgr
   import bm_pkg::*;
 #(
@@ -49,7 +50,8 @@ module bm_ctr_mgr
     ENTRY_EVAL    = 3'd2,
     ENTRY_WRITE   = 3'd3,
     ENTRY_SENT    = 3'd4,
-    ENTRY_RESPOND = 3'd5
+    ENTRY_ACK     = 3'd5,
+    ENTRY_RESPOND = 3'd6
   } entry_state_e;
 
   function automatic minor_t minor_in_word(logic [AXI_DATA_W-1:0] word,
@@ -90,7 +92,6 @@ module bm_ctr_mgr
   logic [NUM_ENTRIES-1:0] entry_err_q;
   logic [NUM_ENTRIES-1:0] entry_got_major_q;
   logic [NUM_ENTRIES-1:0] entry_got_minor_q;
-  logic [NUM_ENTRIES-1:0] entry_write_open_q;
 
   logic [NUM_ENTRIES-1:0] entry_free;
   logic [NUM_ENTRIES-1:0] entry_wants_write;
@@ -175,7 +176,9 @@ module bm_ctr_mgr
     end
   end
 
-  // A request may not read its block while an older increment of that block is unwritten
+  // A request may not read its block until an older increment of that block has handed its write
+  // to the cache. The cache keeps the order of one client's requests to a line, so a read queued
+  // behind that write sees what the write left.
   assign in_hazard = |entry_blocks_intake;
 
   // Cache requests: writes first, then prefetches, then intake reads
@@ -344,6 +347,8 @@ module bm_ctr_mgr
   part_e rsp_part;
   logic rsp_read;
   logic rsp_completes;
+  logic rsp_has_minor;
+  logic eval_start;
   logic eval_valid_q;
   logic [ENTRY_W-1:0] eval_entry_q;
   minor_t eval_minor;
@@ -367,16 +372,18 @@ module bm_ctr_mgr
     end
   end
 
+  assign rsp_has_minor = (rsp_part == PART_MINOR) || (minor_word_of(entry_line_q[rsp_entry]) == '0);
+
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       eval_valid_q <= 1'b0;
-    end else if (rsp_completes || eval_valid_q) begin
-      eval_valid_q <= rsp_completes;
+    end else if (eval_start || eval_valid_q) begin
+      eval_valid_q <= eval_start;
     end
   end
 
   always_ff @(posedge clk_gated) begin
-    if (rsp_completes) begin
+    if (eval_start) begin
       eval_entry_q <= rsp_entry;
     end
   end
@@ -394,6 +401,11 @@ module bm_ctr_mgr
   logic [ENTRY_W-1:0] respond_entry;
   logic rsp_valid_q;
   ctr_rsp_t rsp_q;
+  logic fast_valid;
+  logic fast_err;
+  major_t fast_major;
+  minor_t fast_minor;
+  logic [AXI_DATA_W-1:0] fast_word;
 
   bm_rr_arb #(
       .NUM_REQS(NUM_ENTRIES)
@@ -407,11 +419,22 @@ module bm_ctr_mgr
       .grant_valid_o(respond_found)
   );
 
+  // A lookup skips evaluation and is answered from its last cache response, unless an entry
+  // already waits for the response register, which saves two cycles on every lookup.
+  assign fast_valid = rsp_completes && (entry_op_q[rsp_entry] == CTR_OP_LOOKUP) && !respond_found;
+  assign eval_start = rsp_completes && !fast_valid;
+
+  assign fast_err = entry_err_q[rsp_entry] || cache_ctr_rsp_i.err;
+  assign fast_major = (rsp_part == PART_MAJOR) ? cache_ctr_rsp_i.rdata[MAJOR_W-1:0]
+                                               : entry_major_q[rsp_entry];
+  assign fast_word = rsp_has_minor ? cache_ctr_rsp_i.rdata : entry_word_q[rsp_entry];
+  assign fast_minor = minor_in_word(fast_word, entry_line_q[rsp_entry]);
+
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
-    end else if (respond_found || rsp_valid_q) begin
-      rsp_valid_q <= respond_found;
+    end else if (respond_found || fast_valid || rsp_valid_q) begin
+      rsp_valid_q <= respond_found || fast_valid;
     end
   end
 
@@ -419,10 +442,17 @@ module bm_ctr_mgr
     if (respond_found) begin
       rsp_q.slot <= entry_slot_q[respond_entry];
       rsp_q.ctr.major <= entry_err_q[respond_entry] ? '0 : entry_major_q[respond_entry];
-      rsp_q.ctr.minor <= entry_minor_q[respond_entry];
-      rsp_q.old_minor <= entry_old_minor_q[respond_entry];
+      rsp_q.ctr.minor <= entry_err_q[respond_entry] ? '0 : entry_minor_q[respond_entry];
+      rsp_q.old_minor <= entry_err_q[respond_entry] ? '0 : entry_old_minor_q[respond_entry];
       rsp_q.overflow <= entry_overflow_q[respond_entry];
       rsp_q.err <= entry_err_q[respond_entry];
+    end else if (fast_valid) begin
+      rsp_q.slot <= entry_slot_q[rsp_entry];
+      rsp_q.ctr.major <= fast_err ? '0 : fast_major;
+      rsp_q.ctr.minor <= fast_err ? '0 : fast_minor;
+      rsp_q.old_minor <= fast_err ? '0 : fast_minor;
+      rsp_q.overflow <= 1'b0;
+      rsp_q.err <= fast_err;
     end
   end
 
@@ -440,6 +470,7 @@ module bm_ctr_mgr
     logic word_from_rsp;
     logic write_sent;
     logic write_acked;
+    logic write_err;
 
     assign alloc_here = req_accept && (alloc_entry == ENTRY_W'(e));
     assign rsp_here = rsp_read && (rsp_entry == ENTRY_W'(e));
@@ -451,23 +482,15 @@ module bm_ctr_mgr
     assign write_sent = out_fire && out_write_q && (out_entry_q == ENTRY_W'(e));
     assign write_acked = cache_ctr_rsp_valid_i && (rsp_part == PART_WRITE)
         && (rsp_entry == ENTRY_W'(e));
+    assign write_err = write_acked && cache_ctr_rsp_i.err;
 
-    // The tracker gets its answer once the write is accepted, but the entry, and so the tag of its
-    // write, stays taken until the cache has answered that write.
-    always_ff @(posedge clk_gated or negedge rst_ni) begin
-      if (!rst_ni) begin
-        entry_write_open_q[e] <= 1'b0;
-      end else if (write_sent || write_acked) begin
-        entry_write_open_q[e] <= write_sent;
-      end
-    end
-
-    assign entry_free[e] = (entry_state_q[e] == ENTRY_FREE) && !entry_write_open_q[e];
+    assign entry_free[e] = (entry_state_q[e] == ENTRY_FREE);
     assign entry_wants_write[e] = (entry_state_q[e] == ENTRY_WRITE);
     assign entry_wants_response[e] = (entry_state_q[e] == ENTRY_RESPOND);
     assign entry_blocks_intake[e] = in_valid_q && (in_entry_q != ENTRY_W'(e))
-        && (entry_state_q[e] != ENTRY_FREE) && (entry_state_q[e] != ENTRY_RESPOND)
-        && (entry_op_q[e] == CTR_OP_INCREMENT) && (entry_block_q[e] == in_block_q);
+        && (entry_state_q[e] != ENTRY_FREE) && (entry_state_q[e] != ENTRY_ACK)
+        && (entry_state_q[e] != ENTRY_RESPOND) && (entry_op_q[e] == CTR_OP_INCREMENT)
+        && (entry_block_q[e] == in_block_q);
 
     // State
     always_ff @(posedge clk_gated or negedge rst_ni) begin
@@ -482,7 +505,7 @@ module bm_ctr_mgr
           end
           ENTRY_READ: begin
             if (rsp_here && rsp_completes) begin
-              entry_state_q[e] <= ENTRY_EVAL;
+              entry_state_q[e] <= fast_valid ? ENTRY_FREE : ENTRY_EVAL;
             end
           end
           ENTRY_EVAL: begin
@@ -497,6 +520,11 @@ module bm_ctr_mgr
           end
           ENTRY_SENT: begin
             if (write_sent) begin
+              entry_state_q[e] <= ENTRY_ACK;
+            end
+          end
+          ENTRY_ACK: begin
+            if (write_acked) begin
               entry_state_q[e] <= ENTRY_RESPOND;
             end
           end
@@ -534,6 +562,8 @@ module bm_ctr_mgr
         entry_got_major_q[e] <= entry_got_major_q[e] || major_here;
         entry_got_minor_q[e] <= entry_got_minor_q[e] || minor_here;
         entry_err_q[e] <= entry_err_q[e] || cache_ctr_rsp_i.err;
+      end else if (write_err) begin
+        entry_err_q[e] <= 1'b1;
       end
     end
 

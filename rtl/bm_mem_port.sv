@@ -1,8 +1,9 @@
 // Downstream AXI master shared by the request tracker and the engine's own sources. Tracker reads
-// go straight into the AR register, ahead of engine reads, which wait in a staging register and
-// take the AR after three tracker reads in a row. R and B of upstream traffic are steered to their
-// tracker slot through per-ID queues, engine responses by the source and index held in the ID,
-// and W beats leave in downstream AW order, kept in a small FIFO of AW owners.
+// go straight into the AR register. An engine read does too when no tracker read comes, and
+// otherwise waits in a staging register and takes the AR after three tracker reads in a row. R and
+// B of upstream traffic are steered to their tracker slot through per-ID queues, engine responses
+// by the source and index held in the ID, and W beats leave in downstream AW order, kept in a
+// small FIFO of AW owners.
 module bm_mem_port
   import bm_pkg::*;
 #(
@@ -159,6 +160,8 @@ module bm_mem_port
   logic eng_ar_arb_valid;
   logic [NUM_ENG_SRCS-1:0] eng_ar_grant;
   logic [ENG_SRC_INDEX_W-1:0] eng_ar_grant_index;
+  logic eng_ar_accept;
+  logic eng_ar_direct;
   logic eng_ar_stage_load;
   logic eng_ar_stage_valid_q;
   axi_cmd_t eng_ar_stage_cmd_q;
@@ -175,6 +178,7 @@ module bm_mem_port
   logic ar_pass_q;
   logic [READ_INDEX_W-1:0] ar_slot_q;
   axi_cmd_t trk_ar_cmd;
+  axi_cmd_t eng_ar_cmd;
 
   // Engine read staging
   bm_rr_arb #(
@@ -183,14 +187,17 @@ module bm_mem_port
       .clk_i        (clk_gated),
       .rst_ni       (rst_ni),
       .req_i        (eng_mem_ar_valid_i),
-      .advance_i    (eng_ar_stage_load),
+      .advance_i    (eng_ar_accept),
       .grant_o      (eng_ar_grant),
       .grant_index_o(eng_ar_grant_index),
       .grant_valid_o(eng_ar_arb_valid)
   );
 
-  assign eng_ar_stage_load  = eng_ar_arb_valid && !eng_ar_stage_valid_q;
+  assign eng_ar_accept = eng_ar_arb_valid && !eng_ar_stage_valid_q;
+  assign eng_ar_direct = eng_ar_accept && ar_free && !trk_mem_ar_valid_i;
+  assign eng_ar_stage_load = eng_ar_accept && !eng_ar_direct;
   assign mem_eng_ar_ready_o = eng_ar_grant & {NUM_ENG_SRCS{!eng_ar_stage_valid_q}};
+  assign eng_ar_cmd = engine_cmd(eng_ar_grant_index, eng_mem_ar_i[eng_ar_grant_index]);
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,7 +209,7 @@ module bm_mem_port
 
   always_ff @(posedge clk_gated) begin
     if (eng_ar_stage_load) begin
-      eng_ar_stage_cmd_q <= engine_cmd(eng_ar_grant_index, eng_mem_ar_i[eng_ar_grant_index]);
+      eng_ar_stage_cmd_q <= eng_ar_cmd;
     end
   end
 
@@ -243,8 +250,8 @@ module bm_mem_port
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
-    end else if (ar_take_trk || ar_take_eng || ar_fire) begin
-      ar_valid_q <= ar_take_trk || ar_take_eng;
+    end else if (ar_take_trk || ar_take_eng || eng_ar_direct || ar_fire) begin
+      ar_valid_q <= ar_take_trk || ar_take_eng || eng_ar_direct;
     end
   end
 
@@ -254,8 +261,8 @@ module bm_mem_port
       ar_data_q <= 1'b1;
       ar_pass_q <= trk_mem_ar_i.pass;
       ar_slot_q <= read_index_of(trk_mem_ar_i.slot);
-    end else if (ar_take_eng) begin
-      ar_cmd_q  <= eng_ar_stage_cmd_q;
+    end else if (ar_take_eng || eng_ar_direct) begin
+      ar_cmd_q  <= eng_ar_stage_valid_q ? eng_ar_stage_cmd_q : eng_ar_cmd;
       ar_data_q <= 1'b0;
       ar_pass_q <= 1'b0;
       ar_slot_q <= '0;
@@ -573,14 +580,12 @@ module bm_mem_port
 
   // Engine idle
 
-  logic eng_ar_accept;
   logic eng_r_done;
   logic eng_aw_accept;
   logic eng_b_done;
   logic [ENG_OUT_W-1:0] eng_rd_count_q;
   logic [ENG_OUT_W-1:0] eng_wr_count_q;
 
-  assign eng_ar_accept = eng_ar_stage_load;
   assign eng_r_done = r_fire && r_engine && m_axi_rlast_i;
   assign eng_aw_accept = aw_take && (aw_grant_index != '0);
   assign eng_b_done = b_fire && b_engine;
@@ -604,7 +609,7 @@ module bm_mem_port
   assign mem_ctrl_eng_idle_o = (eng_rd_count_q == '0) && (eng_wr_count_q == '0);
 
   // Every register loads on one of these
-  assign clock_enable = ar_take_trk || eng_ar_stage_load || ar_take_eng || ar_fire || r_fire
+  assign clock_enable = ar_take_trk || eng_ar_accept || ar_take_eng || ar_fire || r_fire
       || aw_take || aw_fire || w_take || w_fire || b_fire;
 
   // Only the checker looks at these

@@ -140,6 +140,51 @@ module bm_ctr_mgr_checker
     end
   end
 
+  // Increments whose write the cache has not answered yet, by entry
+  logic [TAG_ENTRIES-1:0] write_open_q;
+  logic [TAG_ENTRIES-1:0] write_failed_q;
+  logic [TAG_ENTRIES-1:0][CHK_SLOT_W-1:0] write_slot_q;
+  logic [META_TAG_W-PART_W-1:0] answer_entry;
+  logic write_answer;
+  logic [TAG_ENTRIES-1:0] rsp_open_write;
+  logic [TAG_ENTRIES-1:0] rsp_failed_write;
+
+  assign answer_entry = cache_ctr_rsp_i.tag[META_TAG_W-1:PART_W];
+  assign write_answer = cache_ctr_rsp_valid_i && cache_ctr_rsp_i.tag[PART_W-1:0] == PART_WRITE;
+
+  always_comb begin
+    for (int e = 0; e < TAG_ENTRIES; e++) begin
+      rsp_open_write[e]   = write_open_q[e] && write_slot_q[e] == ctr_trk_rsp_o.slot;
+      rsp_failed_write[e] = write_failed_q[e] && write_slot_q[e] == ctr_trk_rsp_o.slot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_open_q   <= '0;
+      write_failed_q <= '0;
+    end else begin
+      if (ctr_trk_valid_o) begin
+        write_failed_q <= write_failed_q & ~rsp_failed_write;
+      end
+      if (write_answer) begin
+        write_open_q[answer_entry]   <= 1'b0;
+        write_failed_q[answer_entry] <= cache_ctr_rsp_i.err;
+      end
+      if (write_fire) begin
+        write_open_q[cache_entry]   <= 1'b1;
+        write_failed_q[cache_entry] <= 1'b0;
+        write_slot_q[cache_entry]   <= incr_slot_q[cache_entry];
+      end
+    end
+  end
+
+  a_increment_after_write_answer :
+  assert property (ctr_trk_valid_o |-> rsp_open_write == '0);
+
+  a_write_error_answered :
+  assert property (ctr_trk_valid_o && rsp_failed_write != '0 |-> ctr_trk_rsp_o.err);
+
   // One response per request
   a_no_slot_reuse :
   assert property (req_accept
@@ -219,6 +264,9 @@ module bm_ctr_mgr_checker
   c_error :
   cover property (ctr_trk_valid_o && ctr_trk_rsp_o.err);
 
+  c_write_error :
+  cover property (write_answer && cache_ctr_rsp_i.err);
+
   c_prefetch :
   cover property (cache_fire && ctr_cache_req_o.op == META_OP_PREFETCH);
 
@@ -226,6 +274,6 @@ module bm_ctr_mgr_checker
   cover property (ctr_trk_valid_o && slot_busy_q != '0 && $countones(slot_busy_q) > 1);
 
   logic unused_checker_inputs;
-  assign unused_checker_inputs = ^{cache_ctr_rsp_i, front.line_addr};
+  assign unused_checker_inputs = ^{cache_ctr_rsp_i.rdata, front.line_addr};
 
 endmodule

@@ -67,6 +67,7 @@ bind bm_mem_port bm_mem_port_checker u_mem_port_checker (
     .eng_mem_aw_valid_i   (eng_mem_aw_valid_i),
     .eng_mem_w_valid_i    (eng_mem_w_valid_i),
     .eng_ar_stage_load    (eng_ar_stage_load),
+    .eng_ar_direct        (eng_ar_direct),
     .ar_take_eng          (ar_take_eng),
     .clock_enable         (clock_enable)
 );

@@ -69,6 +69,7 @@ module bm_mem_port_checker
     input logic   [NUM_ENG_SRCS-1:0] eng_mem_aw_valid_i,
     input logic   [NUM_ENG_SRCS-1:0] eng_mem_w_valid_i,
     input logic                      eng_ar_stage_load,
+    input logic                      eng_ar_direct,
     input logic                      ar_take_eng,
     input logic                      clock_enable
 );
@@ -367,7 +368,8 @@ module bm_mem_port_checker
       && !m_axi_rvalid_i && !m_axi_bvalid_i && !ar_fire && !aw_fire && !w_fire;
 
   a_gate_covers_ar :
-  assert property (ar_take_trk || ar_take_eng || eng_ar_stage_load || ar_fire |-> clock_enable);
+  assert property (ar_take_trk || ar_take_eng || eng_ar_stage_load || eng_ar_direct || ar_fire
+      |-> clock_enable);
 
   a_gate_covers_aw_w :
   assert property (aw_take || aw_fire || w_take || w_order_pop || w_fire |-> clock_enable);
