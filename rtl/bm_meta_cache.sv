@@ -4,6 +4,8 @@
 // all of them in the same cycle, so later requests always see the tables as they are. Hits go on
 // to the data RAMs in bm_meta_lookup. A request that must wait for a resource goes back to its
 // client queue and sleeps there until a miss register, buffer entry or replay slot frees.
+// Counter blocks come in only through verify walks of the tree engine and leave only after its
+// update walks.
 module bm_meta_cache
   import bm_pkg::*;
 #(
@@ -33,9 +35,27 @@ module bm_meta_cache
     input  eng_b_t   mem_cache_b_i,
 
     input  logic   ctrl_flush_i,
+    input  logic   ctrl_fail_i,
     output logic   cache_ctrl_idle_o,
     output logic   cache_ctrl_fault_valid_o,
-    output fault_t cache_ctrl_fault_o
+    output fault_t cache_ctrl_fault_o,
+
+    // Tree engine
+    output logic                        cache_tree_verify_valid_o,
+    output line_addr_t                  cache_tree_verify_line_o,
+    output logic       [           2:0] cache_tree_verify_mshr_o,
+    input  logic                        tree_cache_verify_ready_i,
+    input  logic                        tree_cache_fill_valid_i,
+    input  eng_r_t                      tree_cache_fill_i,
+    output logic                        cache_tree_fill_ready_o,
+    output logic                        cache_tree_update_valid_o,
+    output line_addr_t                  cache_tree_update_line_o,
+    output logic                        cache_tree_update_urgent_o,
+    input  logic                        tree_cache_update_ready_i,
+    output logic                        cache_tree_line_valid_o,
+    output logic       [AXI_DATA_W-1:0] cache_tree_line_data_o,
+    input  logic                        tree_cache_update_done_i,
+    input  logic                        tree_cache_update_drop_i
 );
 
   localparam int unsigned SETS = CACHE_KB * 1024 / (LINE_BYTES * META_WAYS);
@@ -153,6 +173,7 @@ module bm_meta_cache
   logic [NUM_MSHRS-1:0] mshr_replay;
   logic [NUM_MSHRS-1:0] mshr_err;
   logic [NUM_MSHRS-1:0] mshr_take;
+  logic [NUM_MSHRS-1:0] mshr_walk;
   logic [NUM_MSHRS-1:0][WAY_W-1:0] mshr_way;
   line_addr_t [NUM_MSHRS-1:0] mshr_line;
   logic [NUM_MSHRS-1:0] mshr_done;
@@ -380,59 +401,68 @@ module bm_meta_cache
   bm_meta_mshr #(
       .SET_W(SET_W)
   ) u_mshr (
-      .clk_i               (clk_gated),
-      .rst_ni              (rst_ni),
-      .flush_i             (ctrl_flush_i),
-      .query_line_i        (query_line),
-      .match_o             (mshr_match),
-      .match_index_o       (mshr_match_index),
-      .replay_o            (mshr_replay),
-      .err_o               (mshr_err),
-      .take_o              (mshr_take),
-      .way_o               (mshr_way),
-      .line_o              (mshr_line),
-      .done_o              (mshr_done),
-      .free_found_o        (mshr_free_found),
-      .free_index_o        (mshr_free_index),
-      .alloc_valid_i       (commit_alloc),
-      .alloc_line_i        (query_line),
-      .alloc_way_i         (victim_way),
-      .alloc_take_i        (commit_take),
-      .alloc_entry_i       (evict_match_index),
-      .alloc_copy_i        (victim_dirty),
-      .alloc_copy_entry_i  (evict_free_index),
-      .install_valid_i     (commit_install),
-      .install_index_i     (s1_mshr_q),
-      .install_free_i      (!has_waiters),
-      .release_valid_i     (commit_replay && last_waiter),
-      .release_index_i     (s1_mshr_q),
-      .freed_o             (mshr_freed),
-      .copy_done_valid_i   (copy_done_valid),
-      .copy_done_entry_i   (copy_done_entry),
-      .move_busy_i         (move_busy),
-      .move_start_o        (move_start),
-      .move_entry_o        (move_entry),
-      .move_way_o          (move_start_way),
-      .move_set_o          (move_start_set),
-      .move_mshr_o         (move_mshr),
-      .move_done_valid_i   (move_done_valid),
-      .move_done_mshr_i    (move_done_mshr),
-      .s2_valid_i          (s2_valid),
-      .s2_way_i            (s2_way_busy),
-      .s2_set_i            (s2_set_busy),
-      .s3_valid_i          (s3_valid),
-      .s3_way_i            (s3_way_busy),
-      .s3_set_i            (s3_set_busy),
-      .cache_mem_ar_valid_o(cache_mem_ar_valid_o),
-      .cache_mem_ar_o      (cache_mem_ar_o),
-      .mem_cache_ar_ready_i(mem_cache_ar_ready_i),
-      .mem_cache_r_valid_i (mem_cache_r_valid_i),
-      .mem_cache_r_i       (mem_cache_r_i),
-      .fill_valid_o        (fill_valid),
-      .fill_way_o          (fill_way),
-      .fill_row_o          (fill_row),
-      .fill_data_o         (fill_data),
-      .busy_o              (mshr_busy)
+      .clk_i                    (clk_gated),
+      .rst_ni                   (rst_ni),
+      .flush_i                  (ctrl_flush_i),
+      .query_line_i             (query_line),
+      .match_o                  (mshr_match),
+      .match_index_o            (mshr_match_index),
+      .replay_o                 (mshr_replay),
+      .err_o                    (mshr_err),
+      .take_o                   (mshr_take),
+      .walk_o                   (mshr_walk),
+      .way_o                    (mshr_way),
+      .line_o                   (mshr_line),
+      .done_o                   (mshr_done),
+      .free_found_o             (mshr_free_found),
+      .free_index_o             (mshr_free_index),
+      .alloc_valid_i            (commit_alloc),
+      .alloc_line_i             (query_line),
+      .alloc_way_i              (victim_way),
+      .alloc_take_i             (commit_take),
+      .alloc_walk_i             (s1_req_q.cls == META_CLASS_CTR),
+      .alloc_entry_i            (evict_match_index),
+      .alloc_copy_i             (victim_dirty),
+      .alloc_copy_entry_i       (evict_free_index),
+      .install_valid_i          (commit_install),
+      .install_index_i          (s1_mshr_q),
+      .install_free_i           (!has_waiters),
+      .release_valid_i          (commit_replay && last_waiter),
+      .release_index_i          (s1_mshr_q),
+      .freed_o                  (mshr_freed),
+      .copy_done_valid_i        (copy_done_valid),
+      .copy_done_entry_i        (copy_done_entry),
+      .move_busy_i              (move_busy),
+      .move_start_o             (move_start),
+      .move_entry_o             (move_entry),
+      .move_way_o               (move_start_way),
+      .move_set_o               (move_start_set),
+      .move_mshr_o              (move_mshr),
+      .move_done_valid_i        (move_done_valid),
+      .move_done_mshr_i         (move_done_mshr),
+      .s2_valid_i               (s2_valid),
+      .s2_way_i                 (s2_way_busy),
+      .s2_set_i                 (s2_set_busy),
+      .s3_valid_i               (s3_valid),
+      .s3_way_i                 (s3_way_busy),
+      .s3_set_i                 (s3_set_busy),
+      .cache_mem_ar_valid_o     (cache_mem_ar_valid_o),
+      .cache_mem_ar_o           (cache_mem_ar_o),
+      .mem_cache_ar_ready_i     (mem_cache_ar_ready_i),
+      .mem_cache_r_valid_i      (mem_cache_r_valid_i),
+      .mem_cache_r_i            (mem_cache_r_i),
+      .cache_tree_verify_valid_o(cache_tree_verify_valid_o),
+      .cache_tree_verify_line_o (cache_tree_verify_line_o),
+      .cache_tree_verify_mshr_o (cache_tree_verify_mshr_o),
+      .tree_cache_verify_ready_i(tree_cache_verify_ready_i),
+      .tree_cache_fill_valid_i  (tree_cache_fill_valid_i),
+      .tree_cache_fill_i        (tree_cache_fill_i),
+      .cache_tree_fill_ready_o  (cache_tree_fill_ready_o),
+      .fill_valid_o             (fill_valid),
+      .fill_way_o               (fill_way),
+      .fill_row_o               (fill_row),
+      .fill_data_o              (fill_data),
+      .busy_o                   (mshr_busy)
   );
 
   // Eviction buffer
@@ -442,54 +472,63 @@ module bm_meta_cache
   bm_meta_evict #(
       .SET_W(SET_W)
   ) u_evict (
-      .clk_i               (clk_gated),
-      .rst_ni              (rst_ni),
-      .flush_i             (ctrl_flush_i),
-      .query_valid_i       (s1_valid_q),
-      .query_line_i        (query_line),
-      .match_o             (evict_match),
-      .match_index_o       (evict_match_index),
-      .match_queued_o      (evict_match_queued),
-      .free_found_o        (evict_free_found),
-      .free_index_o        (evict_free_index),
-      .alloc_valid_i       (commit_alloc && victim_dirty),
-      .alloc_line_i        ({way_tag[victim_way], query_set}),
-      .alloc_cls_i         (way_cls[victim_way]),
-      .alloc_way_i         (victim_way),
-      .take_valid_i        (commit_take),
-      .take_index_i        (evict_match_index),
-      .freed_o             (evict_freed),
-      .copy_valid_o        (copy_valid),
-      .copy_way_o          (copy_way),
-      .copy_row_o          (copy_row),
-      .copy_grant_i        (copy_grant),
-      .ram_rdata_i         (ram_rdata),
-      .copy_done_valid_o   (copy_done_valid),
-      .copy_done_entry_o   (copy_done_entry),
-      .move_start_i        (move_start),
-      .move_entry_i        (move_entry),
-      .move_way_i          (move_start_way),
-      .move_set_i          (move_start_set),
-      .move_mshr_i         (move_mshr),
-      .move_busy_o         (move_busy),
-      .move_valid_o        (move_valid),
-      .move_way_o          (move_way),
-      .move_row_o          (move_row),
-      .move_data_o         (move_data),
-      .move_grant_i        (move_grant),
-      .move_done_valid_o   (move_done_valid),
-      .move_done_mshr_o    (move_done_mshr),
-      .cache_mem_aw_valid_o(cache_mem_aw_valid_o),
-      .cache_mem_aw_o      (cache_mem_aw_o),
-      .mem_cache_aw_ready_i(mem_cache_aw_ready_i),
-      .cache_mem_w_valid_o (cache_mem_w_valid_o),
-      .cache_mem_w_o       (cache_mem_w_o),
-      .mem_cache_w_ready_i (mem_cache_w_ready_i),
-      .mem_cache_b_valid_i (mem_cache_b_valid_i),
-      .mem_cache_b_i       (mem_cache_b_i),
-      .fault_valid_o       (evict_fault_valid),
-      .fault_line_o        (evict_fault_line),
-      .busy_o              (evict_busy)
+      .clk_i                     (clk_gated),
+      .rst_ni                    (rst_ni),
+      .flush_i                   (ctrl_flush_i),
+      .fail_i                    (ctrl_fail_i),
+      .query_valid_i             (s1_valid_q),
+      .query_line_i              (query_line),
+      .match_o                   (evict_match),
+      .match_index_o             (evict_match_index),
+      .match_queued_o            (evict_match_queued),
+      .free_found_o              (evict_free_found),
+      .free_index_o              (evict_free_index),
+      .alloc_valid_i             (commit_alloc && victim_dirty),
+      .alloc_line_i              ({way_tag[victim_way], query_set}),
+      .alloc_cls_i               (way_cls[victim_way]),
+      .alloc_way_i               (victim_way),
+      .take_valid_i              (commit_take),
+      .take_index_i              (evict_match_index),
+      .freed_o                   (evict_freed),
+      .copy_valid_o              (copy_valid),
+      .copy_way_o                (copy_way),
+      .copy_row_o                (copy_row),
+      .copy_grant_i              (copy_grant),
+      .ram_rdata_i               (ram_rdata),
+      .copy_done_valid_o         (copy_done_valid),
+      .copy_done_entry_o         (copy_done_entry),
+      .move_start_i              (move_start),
+      .move_entry_i              (move_entry),
+      .move_way_i                (move_start_way),
+      .move_set_i                (move_start_set),
+      .move_mshr_i               (move_mshr),
+      .move_busy_o               (move_busy),
+      .move_valid_o              (move_valid),
+      .move_way_o                (move_way),
+      .move_row_o                (move_row),
+      .move_data_o               (move_data),
+      .move_grant_i              (move_grant),
+      .move_done_valid_o         (move_done_valid),
+      .move_done_mshr_o          (move_done_mshr),
+      .cache_tree_update_valid_o (cache_tree_update_valid_o),
+      .cache_tree_update_line_o  (cache_tree_update_line_o),
+      .cache_tree_update_urgent_o(cache_tree_update_urgent_o),
+      .tree_cache_update_ready_i (tree_cache_update_ready_i),
+      .cache_tree_line_valid_o   (cache_tree_line_valid_o),
+      .cache_tree_line_data_o    (cache_tree_line_data_o),
+      .tree_cache_update_done_i  (tree_cache_update_done_i),
+      .tree_cache_update_drop_i  (tree_cache_update_drop_i),
+      .cache_mem_aw_valid_o      (cache_mem_aw_valid_o),
+      .cache_mem_aw_o            (cache_mem_aw_o),
+      .mem_cache_aw_ready_i      (mem_cache_aw_ready_i),
+      .cache_mem_w_valid_o       (cache_mem_w_valid_o),
+      .cache_mem_w_o             (cache_mem_w_o),
+      .mem_cache_w_ready_i       (mem_cache_w_ready_i),
+      .mem_cache_b_valid_i       (mem_cache_b_valid_i),
+      .mem_cache_b_i             (mem_cache_b_i),
+      .fault_valid_o             (evict_fault_valid),
+      .fault_line_o              (evict_fault_line),
+      .busy_o                    (evict_busy)
   );
 
   // Arbitration into the decision stage: installs, then replays, then clients
@@ -634,7 +673,8 @@ module bm_meta_cache
       .busy_o         (pool_busy)
   );
 
-  // Faults: a failed fill when it is installed, a failed write-back at its B
+  // Faults: a failed fill when it is installed, a failed write-back at its B. The tree engine
+  // reports the failed fills of counter blocks itself, with the level.
 
   logic fault_valid_q;
   fault_t fault_q;
@@ -643,7 +683,7 @@ module bm_meta_cache
   line_addr_t read_fault_line_q;
   logic fault_load;
 
-  assign read_fault = commit_install && s1_mshr_err;
+  assign read_fault = commit_install && s1_mshr_err && !mshr_walk[s1_mshr_q];
   assign fault_load = evict_fault_valid || read_fault || read_fault_pending_q;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
@@ -691,8 +731,9 @@ module bm_meta_cache
 
   // Miss registers and write-backs waiting on memory keep the clock running
   assign clock_enable = (|cli_cache_req_valid_i) || mem_cache_r_valid_i || mem_cache_b_valid_i
-      || ctrl_flush_i || (|head_valid) || s1_valid_q || pool_busy || lookup_busy || mshr_busy
-      || evict_busy || read_fault_pending_q || fault_valid_q;
+      || tree_cache_fill_valid_i || tree_cache_update_done_i || ctrl_flush_i || (|head_valid)
+      || s1_valid_q || pool_busy || lookup_busy || mshr_busy || evict_busy
+      || read_fault_pending_q || fault_valid_q;
 
   logic unused_client_grant;
   assign unused_client_grant = ^client_grant;

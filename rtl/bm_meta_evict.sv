@@ -1,7 +1,9 @@
 // Eviction buffer of the metadata cache. A dirty victim is copied row by row out of its way into
 // the buffer, then written back with one AW and four W beats, and its entry is freed at the B,
-// so a later fill of the line always finds memory up to date. A miss that finds its line here
-// before the write-back is chosen takes it back instead, and the rows are moved into the new way.
+// so a later fill of the line always finds memory up to date. A dirty counter block is first
+// streamed to the tree engine for its update walk, and is locked from the start of the walk until
+// its B, or dropped if the walk failed. A miss that finds its line here before the walk or the
+// write-back is chosen takes it back instead, and the rows are moved into the new way.
 module bm_meta_evict
   import bm_pkg::*;
 #(
@@ -14,6 +16,7 @@ module bm_meta_evict
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
+    input logic fail_i,
 
     // Decision stage lookup
     input  logic                     query_valid_i,
@@ -57,6 +60,16 @@ module bm_meta_evict
     output logic                  move_done_valid_o,
     output logic [    MSHR_W-1:0] move_done_mshr_o,
 
+    // Update walks
+    output logic                        cache_tree_update_valid_o,
+    output line_addr_t                  cache_tree_update_line_o,
+    output logic                        cache_tree_update_urgent_o,
+    input  logic                        tree_cache_update_ready_i,
+    output logic                        cache_tree_line_valid_o,
+    output logic       [AXI_DATA_W-1:0] cache_tree_line_data_o,
+    input  logic                        tree_cache_update_done_i,
+    input  logic                        tree_cache_update_drop_i,
+
     // Memory
     output logic     cache_mem_aw_valid_o,
     output eng_cmd_t cache_mem_aw_o,
@@ -75,12 +88,17 @@ module bm_meta_evict
   localparam int unsigned STORE_W = ENTRY_W + BEAT_W;
   localparam logic [BEAT_W-1:0] LAST_ROW = BEAT_W'(BEATS_PER_LINE - 1);
 
+  localparam int unsigned COUNT_W = $clog2(NUM_EVICT_ENTRIES + 1);
+
   typedef enum logic [2:0] {
-    ENTRY_FREE   = 3'd0,
-    ENTRY_COPY   = 3'd1,
-    ENTRY_QUEUED = 3'd2,
-    ENTRY_WRITE  = 3'd3,
-    ENTRY_TAKE   = 3'd4
+    ENTRY_FREE      = 3'd0,
+    ENTRY_COPY      = 3'd1,
+    ENTRY_QUEUED    = 3'd2,
+    ENTRY_WRITE     = 3'd3,
+    ENTRY_TAKE      = 3'd4,
+    ENTRY_WALK_WAIT = 3'd5,
+    ENTRY_WALK      = 3'd6,
+    ENTRY_WALKED    = 3'd7
   } entry_state_e;
 
   entry_state_e [NUM_EVICT_ENTRIES-1:0] state_q;
@@ -91,12 +109,15 @@ module bm_meta_evict
   logic [NUM_EVICT_ENTRIES-1:0] busy;
   logic [NUM_EVICT_ENTRIES-1:0] line_match;
   logic [NUM_EVICT_ENTRIES-1:0] writable;
+  logic [NUM_EVICT_ENTRIES-1:0] walkable;
 
   for (genvar e = 0; e < NUM_EVICT_ENTRIES; e++) begin : g_status
     assign busy[e] = (state_q[e] != ENTRY_FREE);
     assign line_match[e] = busy[e] && (line_q[e] == query_line_i);
     // An entry that the decision stage is looking at may be taken back this cycle
-    assign writable[e] = (state_q[e] == ENTRY_QUEUED) && !(query_valid_i && line_match[e]);
+    assign writable[e] = ((state_q[e] == ENTRY_QUEUED) || (state_q[e] == ENTRY_WALKED))
+        && !(query_valid_i && line_match[e]);
+    assign walkable[e] = (state_q[e] == ENTRY_WALK_WAIT) && !(query_valid_i && line_match[e]);
   end
 
   always_comb begin
@@ -116,7 +137,8 @@ module bm_meta_evict
     end
   end
 
-  assign match_queued_o = (state_q[match_index_o] == ENTRY_QUEUED);
+  assign match_queued_o = (state_q[match_index_o] == ENTRY_QUEUED)
+      || (state_q[match_index_o] == ENTRY_WALK_WAIT);
 
   // Line store
 
@@ -250,7 +272,7 @@ module bm_meta_evict
     end
   end
 
-  assign wb_start = !aw_valid_q && !wb_active_q && wb_found;
+  assign wb_start = !aw_valid_q && !wb_active_q && wb_found && !fail_i;
   assign aw_fire  = aw_valid_q && mem_cache_aw_ready_i;
   assign w_fire   = w_valid_q && mem_cache_w_ready_i;
   assign w_read   = wb_active_q && !w_reads_done_q && (!w_valid_q || w_fire);
@@ -382,8 +404,100 @@ module bm_meta_evict
   assign move_done_valid_o = move_finish;
   assign move_done_mshr_o = move_mshr_q;
 
-  assign store_read = w_read || move_read;
-  assign store_read_addr = w_read ? {wb_entry_q, w_row_q} : {move_entry_q, move_row_q};
+  // Update walks: offer the waiting counter blocks round robin, then stream the chosen one's rows
+  // to the tree engine in the read cycles that the write-back and the moves leave free
+
+  logic walk_found;
+  logic [ENTRY_W-1:0] walk_next;
+  logic walk_start;
+  logic walk_active_q;
+  logic [ENTRY_W-1:0] walk_entry_q;
+  logic [BEAT_W-1:0] walk_row_q;
+  logic walk_reads_done_q;
+  logic walk_beat_q;
+  logic walk_read;
+  logic [COUNT_W-1:0] used_count;
+
+  logic [NUM_EVICT_ENTRIES-1:0] walk_grant;
+
+  bm_rr_arb #(
+      .NUM_REQS(NUM_EVICT_ENTRIES)
+  ) u_walk_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (walkable & {NUM_EVICT_ENTRIES{!walk_active_q}}),
+      .advance_i    (walk_start),
+      .grant_o      (walk_grant),
+      .grant_index_o(walk_next),
+      .grant_valid_o(walk_found)
+  );
+
+  always_comb begin
+    used_count = '0;
+    for (int e = 0; e < NUM_EVICT_ENTRIES; e++) begin
+      used_count = used_count + COUNT_W'(busy[e]);
+    end
+  end
+
+  logic unused_walk_grant;
+  assign unused_walk_grant = ^walk_grant;
+
+  assign cache_tree_update_valid_o = walk_found;
+  assign cache_tree_update_line_o = line_q[walk_next];
+  assign cache_tree_update_urgent_o = (used_count > COUNT_W'(NUM_EVICT_ENTRIES / 2));
+  assign walk_start = cache_tree_update_valid_o && tree_cache_update_ready_i;
+
+  assign walk_read = walk_active_q && !walk_reads_done_q && !w_read && !move_read
+      && !(w_valid_q && !w_fire);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_active_q <= 1'b0;
+      walk_reads_done_q <= 1'b0;
+      walk_beat_q <= 1'b0;
+    end else if (flush_i) begin
+      walk_active_q <= 1'b0;
+      walk_reads_done_q <= 1'b0;
+      walk_beat_q <= 1'b0;
+    end else begin
+      if (walk_start || tree_cache_update_done_i) begin
+        walk_active_q <= walk_start;
+      end
+      if (walk_start || (walk_read && walk_row_q == LAST_ROW)) begin
+        walk_reads_done_q <= !walk_start;
+      end
+      if (walk_read || walk_beat_q) begin
+        walk_beat_q <= walk_read;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_row_q <= '0;
+    end else if (walk_start || walk_read) begin
+      walk_row_q <= walk_start ? '0 : walk_row_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_start) begin
+      walk_entry_q <= walk_next;
+    end
+  end
+
+  assign cache_tree_line_valid_o = walk_beat_q;
+  assign cache_tree_line_data_o = store_rdata;
+
+  assign store_read = w_read || move_read || walk_read;
+  always_comb begin
+    store_read_addr = {move_entry_q, move_row_q};
+    if (w_read) begin
+      store_read_addr = {wb_entry_q, w_row_q};
+    end else if (walk_read) begin
+      store_read_addr = {walk_entry_q, walk_row_q};
+    end
+  end
 
   // Entries
 
@@ -394,7 +508,11 @@ module bm_meta_evict
     logic wb_here;
     logic b_done_here;
     logic move_done_here;
+    logic walk_here;
+    logic walk_done_here;
 
+    assign walk_here = walk_start && (walk_next == ENTRY_W'(e));
+    assign walk_done_here = tree_cache_update_done_i && (walk_entry_q == ENTRY_W'(e));
     assign alloc_here = alloc_valid_i && (free_index_o == ENTRY_W'(e));
     assign take_here = take_valid_i && (take_index_i == ENTRY_W'(e));
     assign copy_done_here = copy_finish && (copy_entry_q == ENTRY_W'(e));
@@ -410,12 +528,38 @@ module bm_meta_evict
       end else begin
         unique case (state_q[e])
           ENTRY_FREE:  if (alloc_here) state_q[e] <= ENTRY_COPY;
-          ENTRY_COPY:  if (copy_done_here) state_q[e] <= ENTRY_QUEUED;
+          ENTRY_COPY: begin
+            if (copy_done_here) begin
+              state_q[e] <= (cls_q[e] == META_CLASS_CTR) ? ENTRY_WALK_WAIT : ENTRY_QUEUED;
+            end
+          end
+          ENTRY_WALK_WAIT: begin
+            if (take_here) begin
+              state_q[e] <= ENTRY_TAKE;
+            end else if (walk_here) begin
+              state_q[e] <= ENTRY_WALK;
+            end
+          end
+          ENTRY_WALK: begin
+            if (walk_done_here) begin
+              state_q[e] <= tree_cache_update_drop_i ? ENTRY_FREE : ENTRY_WALKED;
+            end
+          end
           ENTRY_QUEUED: begin
             if (take_here) begin
               state_q[e] <= ENTRY_TAKE;
             end else if (wb_here) begin
               state_q[e] <= ENTRY_WRITE;
+            end else if (fail_i) begin
+              state_q[e] <= ENTRY_FREE;
+            end
+          end
+          // The tree already holds this content, so it goes to memory before any later change
+          ENTRY_WALKED: begin
+            if (wb_here) begin
+              state_q[e] <= ENTRY_WRITE;
+            end else if (fail_i) begin
+              state_q[e] <= ENTRY_FREE;
             end
           end
           ENTRY_WRITE: if (b_done_here) state_q[e] <= ENTRY_FREE;
@@ -434,12 +578,19 @@ module bm_meta_evict
     end
   end
 
-  assign freed_o = b_here || move_finish;
+  // The fail state drops every entry whose write-back has not started, and a failed walk its own
+  logic fail_drop;
 
-  assign busy_o  = (|busy) || aw_valid_q || wb_active_q || w_valid_q;
+  always_comb begin
+    fail_drop = 1'b0;
+    for (int e = 0; e < NUM_EVICT_ENTRIES; e++) begin
+      if (state_q[e] == ENTRY_QUEUED || state_q[e] == ENTRY_WALKED) fail_drop = fail_i;
+    end
+  end
 
-  // The class picks the plain write-back path for every line until update walks exist
-  logic unused_cls;
-  assign unused_cls = ^cls_q;
+  assign freed_o = b_here || move_finish || fail_drop
+      || (tree_cache_update_done_i && tree_cache_update_drop_i);
+
+  assign busy_o = (|busy) || aw_valid_q || wb_active_q || w_valid_q || walk_active_q;
 
 endmodule

@@ -133,7 +133,15 @@ module bm_meta_lookup
     end
   end
 
-  // Victim: a free way first, then the tree pseudo-LRU way, then any usable way
+  // Victim: a free way first, then the tree pseudo-LRU way, then any usable way. A counter block
+  // is passed over while the set holds a usable MAC line, because evicting it costs a tree walk
+  // and refetching it costs another.
+  logic [META_WAYS-1:0] usable_mac;
+
+  for (genvar w = 0; w < META_WAYS; w++) begin : g_usable_mac
+    assign usable_mac[w] = usable[w] && (query_cls_o[w] == META_CLASS_MAC);
+  end
+
   assign plru_way = query_plru[0] ? {1'b1, query_plru[2]} : {1'b0, query_plru[1]};
 
   always_comb begin
@@ -142,6 +150,12 @@ module bm_meta_lookup
     if (|usable_free) begin
       for (int w = META_WAYS - 1; w >= 0; w--) begin
         if (usable_free[w]) begin
+          victim_way_o = WAY_W'(w);
+        end
+      end
+    end else if ((|usable_mac) && !usable_mac[plru_way]) begin
+      for (int w = META_WAYS - 1; w >= 0; w--) begin
+        if (usable_mac[w]) begin
           victim_way_o = WAY_W'(w);
         end
       end

@@ -1,8 +1,9 @@
 // Miss registers of the metadata cache. Each one owns the way it fills, waits until any dirty
 // victim has been copied out and no older access to the way's row is left, then fetches the line
-// from memory (or has it moved back from the eviction buffer) and writes the beats into the way
-// as they arrive. Once the line is in, the decision stage installs it and replays the merged
-// requests, and the register is freed after the last replay.
+// from memory (or has it moved back from the eviction buffer, or, for a counter block, has the
+// tree engine verify it) and writes the beats into the way as they arrive. Once the line is in,
+// the decision stage installs it and replays the merged requests, and the register is freed
+// after the last replay.
 module bm_meta_mshr
   import bm_pkg::*;
 #(
@@ -23,6 +24,7 @@ module bm_meta_mshr
     output logic       [NUM_MSHRS-1:0]            replay_o,
     output logic       [NUM_MSHRS-1:0]            err_o,
     output logic       [NUM_MSHRS-1:0]            take_o,
+    output logic       [NUM_MSHRS-1:0]            walk_o,
     output logic       [NUM_MSHRS-1:0][WAY_W-1:0] way_o,
     output line_addr_t [NUM_MSHRS-1:0]            line_o,
     output logic       [NUM_MSHRS-1:0]            done_o,
@@ -34,6 +36,7 @@ module bm_meta_mshr
     input  line_addr_t               alloc_line_i,
     input  logic       [  WAY_W-1:0] alloc_way_i,
     input  logic                     alloc_take_i,
+    input  logic                     alloc_walk_i,
     input  logic       [ENTRY_W-1:0] alloc_entry_i,
     input  logic                     alloc_copy_i,
     input  logic       [ENTRY_W-1:0] alloc_copy_entry_i,
@@ -71,6 +74,15 @@ module bm_meta_mshr
     input  logic     mem_cache_r_valid_i,
     input  eng_r_t   mem_cache_r_i,
 
+    // Verified counter-block fills
+    output logic                    cache_tree_verify_valid_o,
+    output line_addr_t              cache_tree_verify_line_o,
+    output logic       [MSHR_W-1:0] cache_tree_verify_mshr_o,
+    input  logic                    tree_cache_verify_ready_i,
+    input  logic                    tree_cache_fill_valid_i,
+    input  eng_r_t                  tree_cache_fill_i,
+    output logic                    cache_tree_fill_ready_o,
+
     // Fill beats into the data RAMs
     output logic                  fill_valid_o,
     output logic [     WAY_W-1:0] fill_way_o,
@@ -93,6 +105,7 @@ module bm_meta_mshr
   line_addr_t [NUM_MSHRS-1:0] line_q;
   logic [NUM_MSHRS-1:0][WAY_W-1:0] way_q;
   logic [NUM_MSHRS-1:0] take_q;
+  logic [NUM_MSHRS-1:0] walk_q;
   logic [NUM_MSHRS-1:0][ENTRY_W-1:0] entry_q;
   logic [NUM_MSHRS-1:0] copy_wait_q;
   logic [NUM_MSHRS-1:0][ENTRY_W-1:0] copy_entry_q;
@@ -103,6 +116,7 @@ module bm_meta_mshr
   logic [NUM_MSHRS-1:0] prep_clear;
   logic [NUM_MSHRS-1:0] fetch_ready;
   logic [NUM_MSHRS-1:0] move_ready;
+  logic [NUM_MSHRS-1:0] verify_ready;
 
   for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_status
     logic [SET_W-1:0] set;
@@ -114,12 +128,14 @@ module bm_meta_mshr
     assign prep_clear[m] = !copy_wait_q[m]
         && !(s2_valid_i && s2_way_i == way_q[m] && s2_set_i == set)
         && !(s3_valid_i && s3_way_i == way_q[m] && s3_set_i == set);
-    assign fetch_ready[m] = (state_q[m] == MSHR_READY) && !take_q[m];
+    assign fetch_ready[m] = (state_q[m] == MSHR_READY) && !take_q[m] && !walk_q[m];
+    assign verify_ready[m] = (state_q[m] == MSHR_READY) && !take_q[m] && walk_q[m];
     assign move_ready[m] = (state_q[m] == MSHR_READY) && take_q[m];
   end
 
   assign err_o  = err_q;
   assign take_o = take_q;
+  assign walk_o = walk_q;
   assign way_o  = way_q;
   assign line_o = line_q;
 
@@ -185,6 +201,34 @@ module bm_meta_mshr
   assign cache_mem_ar_valid_o = ar_valid_q;
   assign cache_mem_ar_o = ar_q;
 
+  // Counter-block fills go through the tree engine, taken round robin so that a miss register
+  // whose walk is slow to start is not passed over by newer misses
+
+  logic verify_found;
+  logic [MSHR_W-1:0] verify_index;
+  logic [NUM_MSHRS-1:0] verify_grant;
+  logic verify_fire;
+
+  bm_rr_arb #(
+      .NUM_REQS(NUM_MSHRS)
+  ) u_verify_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (verify_ready),
+      .advance_i    (verify_fire),
+      .grant_o      (verify_grant),
+      .grant_index_o(verify_index),
+      .grant_valid_o(verify_found)
+  );
+
+  assign cache_tree_verify_valid_o = verify_found;
+  assign cache_tree_verify_line_o = line_q[verify_index];
+  assign cache_tree_verify_mshr_o = verify_index;
+  assign verify_fire = verify_found && tree_cache_verify_ready_i;
+
+  logic unused_verify_grant;
+  assign unused_verify_grant = ^verify_grant;
+
   // Take-back moves, one at a time
 
   logic move_found;
@@ -207,8 +251,11 @@ module bm_meta_mshr
   assign move_set_o   = line_q[move_index][SET_W-1:0];
   assign move_mshr_o  = move_index;
 
-  // Fill beats are registered once and then always win their way's RAM port
+  // Fill beats are registered once and then always win their way's RAM port. Memory beats
+  // cannot wait, so the tree engine's beats take the cycles without one.
 
+  logic beat_valid;
+  eng_r_t beat;
   logic [MSHR_W-1:0] beat_mshr;
   logic beat_err;
   logic fill_valid_q;
@@ -218,24 +265,27 @@ module bm_meta_mshr
   logic [ROW_W-1:0] fill_row_q;
   logic [AXI_DATA_W-1:0] fill_data_q;
 
-  assign beat_mshr = mem_cache_r_i.index[MSHR_W-1:0];
-  assign beat_err  = mem_cache_r_valid_i && (mem_cache_r_i.resp != AXI_RESP_OKAY);
+  assign cache_tree_fill_ready_o = !mem_cache_r_valid_i;
+  assign beat_valid = mem_cache_r_valid_i || tree_cache_fill_valid_i;
+  assign beat = mem_cache_r_valid_i ? mem_cache_r_i : tree_cache_fill_i;
+  assign beat_mshr = beat.index[MSHR_W-1:0];
+  assign beat_err = beat_valid && (beat.resp != AXI_RESP_OKAY);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_valid_q <= 1'b0;
-    end else if (mem_cache_r_valid_i || fill_valid_q) begin
-      fill_valid_q <= mem_cache_r_valid_i;
+    end else if (beat_valid || fill_valid_q) begin
+      fill_valid_q <= beat_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (mem_cache_r_valid_i) begin
-      fill_last_q <= mem_cache_r_i.last;
+    if (beat_valid) begin
+      fill_last_q <= beat.last;
       fill_mshr_q <= beat_mshr;
       fill_way_q  <= way_q[beat_mshr];
-      fill_row_q  <= {line_q[beat_mshr][SET_W-1:0], mem_cache_r_i.beat};
-      fill_data_q <= mem_cache_r_i.data;
+      fill_row_q  <= {line_q[beat_mshr][SET_W-1:0], beat.beat};
+      fill_data_q <= beat.data;
     end
   end
 
@@ -250,6 +300,7 @@ module bm_meta_mshr
     logic alloc_here;
     logic ar_here;
     logic move_here;
+    logic verify_here;
     logic last_beat_here;
     logic move_done_here;
     logic install_here;
@@ -259,6 +310,7 @@ module bm_meta_mshr
     assign alloc_here = alloc_valid_i && (free_index_o == MSHR_W'(m));
     assign ar_here = ar_issue && (ar_index == MSHR_W'(m));
     assign move_here = move_start_o && (move_index == MSHR_W'(m));
+    assign verify_here = verify_fire && (verify_index == MSHR_W'(m));
     assign last_beat_here = fill_valid_q && fill_last_q && (fill_mshr_q == MSHR_W'(m));
     assign move_done_here = move_done_valid_i && (move_done_mshr_i == MSHR_W'(m));
     assign install_here = install_valid_i && (install_index_i == MSHR_W'(m));
@@ -274,7 +326,7 @@ module bm_meta_mshr
         unique case (state_q[m])
           MSHR_FREE:   if (alloc_here) state_q[m] <= MSHR_PREP;
           MSHR_PREP:   if (prep_clear[m]) state_q[m] <= MSHR_READY;
-          MSHR_READY:  if (ar_here || move_here) state_q[m] <= MSHR_FETCH;
+          MSHR_READY:  if (ar_here || move_here || verify_here) state_q[m] <= MSHR_FETCH;
           MSHR_FETCH:  if (last_beat_here || move_done_here) state_q[m] <= MSHR_DONE;
           MSHR_DONE: begin
             if (install_here) state_q[m] <= install_free_i ? MSHR_FREE : MSHR_REPLAY;
@@ -290,6 +342,7 @@ module bm_meta_mshr
         line_q[m] <= alloc_line_i;
         way_q[m] <= alloc_way_i;
         take_q[m] <= alloc_take_i;
+        walk_q[m] <= alloc_walk_i;
         entry_q[m] <= alloc_entry_i;
         copy_entry_q[m] <= alloc_copy_entry_i;
       end

@@ -5,14 +5,15 @@ module bm_meta_cache_checker
     input logic                               clk_i,
     input logic                               rst_ni,
     input logic       [ NUM_META_CLIENTS-1:0] cli_cache_req_valid_i,
-    input meta_req_t                          cli_cache_req_i      [NUM_META_CLIENTS],
+    input meta_req_t                          cli_cache_req_i          [NUM_META_CLIENTS],
     input logic       [ NUM_META_CLIENTS-1:0] cache_cli_req_ready_o,
     input logic       [ NUM_META_CLIENTS-1:0] cache_cli_rsp_valid_o,
-    input meta_rsp_t                          cache_cli_rsp_o      [NUM_META_CLIENTS],
+    input meta_rsp_t                          cache_cli_rsp_o          [NUM_META_CLIENTS],
     input logic                               cache_mem_ar_valid_o,
     input eng_cmd_t                           cache_mem_ar_o,
     input logic                               mem_cache_ar_ready_i,
     input logic                               mem_cache_r_valid_i,
+    input logic       [                  2:0] mem_cache_r_i_index,
     input logic                               cache_mem_aw_valid_o,
     input eng_cmd_t                           cache_mem_aw_o,
     input logic                               mem_cache_aw_ready_i,
@@ -41,7 +42,23 @@ module bm_meta_cache_checker
     input logic                               store_read,
     input logic                               store_write,
     input logic                               fault_load,
-    input logic                               clock_enable
+    input logic                               clock_enable,
+    input logic                               cache_tree_verify_valid_o,
+    input logic                               tree_cache_verify_ready_i,
+    input line_addr_t                         cache_tree_verify_line_o,
+    input logic       [                  2:0] cache_tree_verify_mshr_o,
+    input logic                               tree_cache_fill_valid_i,
+    input eng_r_t                             tree_cache_fill_i,
+    input logic                               cache_tree_fill_ready_o,
+    input logic                               cache_tree_update_valid_o,
+    input logic                               tree_cache_update_ready_i,
+    input logic                               cache_tree_line_valid_o,
+    input logic                               tree_cache_update_done_i,
+    input logic       [        NUM_MSHRS-1:0] mshr_walk,
+    input logic                               ar_issue_walk,
+    input logic                               walk_active,
+    input logic                               walk_taken_back,
+    input logic                               walk_written_early
 );
 
   localparam int unsigned NUM_TAGS = 2 ** META_TAG_W;
@@ -260,6 +277,82 @@ module bm_meta_cache_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cache_ctrl_idle_o |-> mshr_busy == '0 && evict_busy == '0)
   else $error("cache idle with a miss register or eviction entry in use");
+
+  // Counter blocks come only from verify walks and leave only after update walks
+  logic [2:0] line_beats_q;
+  logic verify_fire;
+  logic update_fire;
+
+  assign verify_fire = cache_tree_verify_valid_o && tree_cache_verify_ready_i;
+  assign update_fire = cache_tree_update_valid_o && tree_cache_update_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_beats_q <= '0;
+    end else if (ctrl_flush_i || update_fire) begin
+      line_beats_q <= '0;
+    end else if (cache_tree_line_valid_o) begin
+      line_beats_q <= line_beats_q + 1'b1;
+    end
+  end
+
+  a_no_plain_counter_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ar_issue_walk)
+  else $error("counter block fetched from memory without a verify walk");
+
+  a_memory_beat_not_walked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_cache_r_valid_i |-> !mshr_walk[mem_cache_r_i_index])
+  else $error("memory fill beat for a miss register that waits for a verify walk");
+
+  a_verify_walk_register :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cache_tree_verify_valid_o |-> mshr_walk[cache_tree_verify_mshr_o])
+  else $error("verify walk offered for a miss register that needs none");
+
+  a_tree_beat_fetching :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tree_cache_fill_valid_i && cache_tree_fill_ready_o |->
+      mshr_walk[tree_cache_fill_i.index[2:0]] && !mem_cache_r_valid_i)
+  else $error("verified fill beat for a miss register that is not waiting for one");
+
+  a_fill_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tree_cache_fill_valid_i && !cache_tree_fill_ready_o |=> tree_cache_fill_valid_i
+      && $stable(
+      tree_cache_fill_i
+  ))
+  else $error("verified fill beat changed before it was taken");
+
+  a_one_update_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) update_fire |-> !walk_active)
+  else $error("second update walk started");
+
+  a_line_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cache_tree_line_valid_o |-> walk_active && line_beats_q < 3'd4)
+  else $error("line beat outside an update walk or past its four beats");
+
+  a_update_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tree_cache_update_done_i |-> walk_active && line_beats_q == 3'd4)
+  else $error("update walk finished before it had its line");
+
+  a_walk_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !walk_taken_back && !walk_written_early)
+  else $error("eviction entry under an update walk taken back or written back");
+
+  a_gate_covers_tree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tree_cache_fill_valid_i || tree_cache_update_done_i || verify_fire || update_fire
+      || cache_tree_line_valid_o |-> clock_enable)
+  else $error("tree engine traffic with the clock gate closed");
+
+  c_verify_walk :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) verify_fire);
+
+  c_update_walk :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) update_fire);
 
   // Flush: only when idle, and it leaves nothing behind
   a_flush_when_idle :

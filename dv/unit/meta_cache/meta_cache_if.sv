@@ -24,7 +24,22 @@ interface meta_cache_if (
   logic b_valid;
   eng_b_t b;
   logic flush;
+  logic fail;
   logic idle;
   logic fault_valid;
   fault_t fault;
+  logic verify_valid;
+  line_addr_t verify_line;
+  logic [2:0] verify_mshr;
+  logic verify_ready;
+  logic tree_fill_valid;
+  eng_r_t tree_fill;
+  logic tree_fill_ready;
+  logic update_valid;
+  line_addr_t update_line;
+  logic update_urgent;
+  logic update_ready;
+  logic line_valid;
+  logic [AXI_DATA_W-1:0] line_data;
+  logic update_done;
 endinterface

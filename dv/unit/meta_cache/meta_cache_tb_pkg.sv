@@ -299,7 +299,10 @@ package meta_cache_tb_pkg;
     line_addr_t  line;
   } fault_expect_t;
 
-  // Memory on the engine ports: random ready, latency and beat gaps, no read interleaving
+  // Memory on the engine ports: random ready, latency and beat gaps, no read interleaving. It
+  // also stands in for the tree engine: counter-block fills come back on the tree port, and an
+  // update walk takes the streamed line and finishes after a random delay. The tree engine reports
+  // its own failed fills, so those expect no fault from the cache.
   class meta_memory;
     virtual meta_cache_if vif;
     scoreboard sb;
@@ -336,6 +339,25 @@ package meta_cache_tb_pkg;
     int unsigned fills_done;
     int unsigned writebacks_done;
 
+    fill_t walks[$];
+    bit walk_active;
+    fill_t walk;
+    int unsigned walk_beat;
+    bit walk_mshr_busy[NUM_MSHRS];
+    bit verify_ready;
+    bit tree_fill_valid;
+    eng_r_t tree_fill;
+    bit update_ready;
+    bit update_active;
+    line_addr_t update_line;
+    int unsigned update_beats;
+    line_data_t update_data;
+    longint update_due;
+    bit update_done;
+    line_data_t walked[line_addr_t];
+    int unsigned verify_walks;
+    int unsigned update_walks;
+
     function new(virtual meta_cache_if vif, scoreboard sb);
       this.vif = vif;
       this.sb = sb;
@@ -357,6 +379,15 @@ package meta_cache_tb_pkg;
       write_lines.delete();
       faults.delete();
       burst_active = 0;
+      walks.delete();
+      walk_active = 0;
+      foreach (walk_mshr_busy[i]) walk_mshr_busy[i] = 0;
+      update_active = 0;
+      walked.delete();
+      verify_ready = 0;
+      tree_fill_valid = 0;
+      update_ready = 0;
+      update_done = 0;
       foreach (fill_busy[i]) fill_busy[i] = 0;
       foreach (write_busy[i]) write_busy[i] = 0;
       ar_ready = 0;
@@ -367,7 +398,8 @@ package meta_cache_tb_pkg;
     endfunction
 
     function bit quiet();
-      return fills.size() == 0 && !burst_active && writes.size() == 0 && responses.size() == 0;
+      return fills.size() == 0 && !burst_active && writes.size() == 0 && responses.size() == 0
+          && walks.size() == 0 && !walk_active && !update_active;
     endfunction
 
     function void check_fault(fault_t fault);
@@ -403,11 +435,56 @@ package meta_cache_tb_pkg;
         fills.push_back(fill);
       end
 
+      if (vif.verify_valid && vif.verify_ready) begin
+        fill.index = ENG_INDEX_W'(vif.verify_mshr);
+        fill.line  = vif.verify_line;
+        if (walk_mshr_busy[vif.verify_mshr]) begin
+          sb.fail($sformatf("second verify walk for miss register %0d", vif.verify_mshr));
+        end
+        if (write_lines.exists(fill.line) && write_lines[fill.line] != 0) begin
+          sb.fail($sformatf("verify walk of line %h while its write-back is in flight", fill.line));
+        end
+        if (fill.line % 3 != META_CLASS_CTR) begin
+          sb.fail($sformatf("verify walk of line %h, which is no counter block", fill.line));
+        end
+        walk_mshr_busy[vif.verify_mshr] = 1;
+        fill.data = mem.get(fill.line);
+        fill.err = chance(read_error_percent);
+        fill.err_beat = $urandom_range(BEATS_PER_LINE - 1, 0);
+        fill.due = cycle + longint'($urandom_range(latency_max, latency_min));
+        walks.push_back(fill);
+        verify_walks++;
+      end
+
+      if (vif.update_valid && vif.update_ready) begin
+        if (update_active) sb.fail("update walk offered while one is running");
+        update_active = 1;
+        update_line = vif.update_line;
+        update_beats = 0;
+        update_due = 0;
+        update_walks++;
+      end
+
+      if (vif.line_valid) begin
+        if (!update_active || update_beats == BEATS_PER_LINE) begin
+          sb.fail("line beat without an update walk");
+        end else begin
+          update_data[update_beats] = vif.line_data;
+          update_beats++;
+          if (update_beats == BEATS_PER_LINE) begin
+            update_due = cycle + longint'($urandom_range(latency_max, latency_min));
+          end
+        end
+      end
+
       if (vif.aw_valid && vif.aw_ready) begin
         write_t write;
         write.index = vif.aw.index;
         write.line  = vif.aw.line_addr;
         write.beats = 0;
+        if (write.line % 3 == META_CLASS_CTR && !walked.exists(write.line)) begin
+          sb.fail($sformatf("counter block %h written back without an update walk", write.line));
+        end
         if (int'(write.index) < FILL_IDS || write_busy[write.index]) begin
           sb.fail($sformatf("write-back with index %0d", write.index));
         end
@@ -427,6 +504,12 @@ package meta_cache_tb_pkg;
           sb.fail($sformatf("write-back beat %0d with last %0d", write.beats, vif.w.last));
         end
         write.beats++;
+        if (write.beats == BEATS_PER_LINE && walked.exists(write.line)) begin
+          if (walked[write.line] != write.data) begin
+            sb.fail($sformatf("counter block %h written back unlike its update walk", write.line));
+          end
+          walked.delete(write.line);
+        end
         if (write.beats == BEATS_PER_LINE) begin
           write.due = cycle + longint'($urandom_range(latency_max, latency_min));
           responses.push_back(write);
@@ -475,6 +558,37 @@ package meta_cache_tb_pkg;
             sb.fill_errors[burst.line] = 1;
           end
         end
+      end
+
+      // Tree port: verified fills in the cycles without a memory beat, and update walks
+      verify_ready = chance(ar_percent);
+      update_ready = !update_active && chance(aw_percent);
+      tree_fill_valid = 0;
+      if (!walk_active && walks.size() > 0 && walks[0].due <= cycle) begin
+        walk = walks.pop_front();
+        walk_active = 1;
+        walk_beat = 0;
+      end
+      if (walk_active && !r_valid && chance(beat_percent)) begin
+        tree_fill_valid = 1;
+        tree_fill.index = walk.index;
+        tree_fill.data  = walk.err ? random_word() : walk.data[walk_beat];
+        tree_fill.beat  = BEAT_W'(walk_beat);
+        tree_fill.last  = (walk_beat == BEATS_PER_LINE - 1);
+        tree_fill.resp  = walk.err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        walk_beat++;
+        if (walk_beat == BEATS_PER_LINE) begin
+          walk_active = 0;
+          walk_mshr_busy[walk.index] = 0;
+          fills_done++;
+          if (walk.err) sb.fill_errors[walk.line] = 1;
+        end
+      end
+      update_done = 0;
+      if (update_active && update_beats == BEATS_PER_LINE && update_due <= cycle) begin
+        update_done = 1;
+        update_active = 0;
+        walked[update_line] = update_data;
       end
 
       // Write responses; the data lands whatever the response says

@@ -27,30 +27,46 @@ module tb_meta_cache #(
   bm_meta_cache #(
       .CACHE_KB(CACHE_KB)
   ) dut (
-      .clk_i                   (clk),
-      .rst_ni                  (vif.rst_n),
-      .cli_cache_req_valid_i   (vif.req_valid),
-      .cli_cache_req_i         (vif.req),
-      .cache_cli_req_ready_o   (vif.req_ready),
-      .cache_cli_rsp_valid_o   (vif.rsp_valid),
-      .cache_cli_rsp_o         (vif.rsp),
-      .cache_mem_ar_valid_o    (vif.ar_valid),
-      .cache_mem_ar_o          (vif.ar),
-      .mem_cache_ar_ready_i    (vif.ar_ready),
-      .mem_cache_r_valid_i     (vif.r_valid),
-      .mem_cache_r_i           (vif.r),
-      .cache_mem_aw_valid_o    (vif.aw_valid),
-      .cache_mem_aw_o          (vif.aw),
-      .mem_cache_aw_ready_i    (vif.aw_ready),
-      .cache_mem_w_valid_o     (vif.w_valid),
-      .cache_mem_w_o           (vif.w),
-      .mem_cache_w_ready_i     (vif.w_ready),
-      .mem_cache_b_valid_i     (vif.b_valid),
-      .mem_cache_b_i           (vif.b),
-      .ctrl_flush_i            (vif.flush),
-      .cache_ctrl_idle_o       (vif.idle),
-      .cache_ctrl_fault_valid_o(vif.fault_valid),
-      .cache_ctrl_fault_o      (vif.fault)
+      .clk_i                     (clk),
+      .rst_ni                    (vif.rst_n),
+      .cli_cache_req_valid_i     (vif.req_valid),
+      .cli_cache_req_i           (vif.req),
+      .cache_cli_req_ready_o     (vif.req_ready),
+      .cache_cli_rsp_valid_o     (vif.rsp_valid),
+      .cache_cli_rsp_o           (vif.rsp),
+      .cache_mem_ar_valid_o      (vif.ar_valid),
+      .cache_mem_ar_o            (vif.ar),
+      .mem_cache_ar_ready_i      (vif.ar_ready),
+      .mem_cache_r_valid_i       (vif.r_valid),
+      .mem_cache_r_i             (vif.r),
+      .cache_mem_aw_valid_o      (vif.aw_valid),
+      .cache_mem_aw_o            (vif.aw),
+      .mem_cache_aw_ready_i      (vif.aw_ready),
+      .cache_mem_w_valid_o       (vif.w_valid),
+      .cache_mem_w_o             (vif.w),
+      .mem_cache_w_ready_i       (vif.w_ready),
+      .mem_cache_b_valid_i       (vif.b_valid),
+      .mem_cache_b_i             (vif.b),
+      .ctrl_flush_i              (vif.flush),
+      .ctrl_fail_i               (vif.fail),
+      .cache_ctrl_idle_o         (vif.idle),
+      .cache_ctrl_fault_valid_o  (vif.fault_valid),
+      .cache_ctrl_fault_o        (vif.fault),
+      .cache_tree_verify_valid_o (vif.verify_valid),
+      .cache_tree_verify_line_o  (vif.verify_line),
+      .cache_tree_verify_mshr_o  (vif.verify_mshr),
+      .tree_cache_verify_ready_i (vif.verify_ready),
+      .tree_cache_fill_valid_i   (vif.tree_fill_valid),
+      .tree_cache_fill_i         (vif.tree_fill),
+      .cache_tree_fill_ready_o   (vif.tree_fill_ready),
+      .cache_tree_update_valid_o (vif.update_valid),
+      .cache_tree_update_line_o  (vif.update_line),
+      .cache_tree_update_urgent_o(vif.update_urgent),
+      .tree_cache_update_ready_i (vif.update_ready),
+      .cache_tree_line_valid_o   (vif.line_valid),
+      .cache_tree_line_data_o    (vif.line_data),
+      .tree_cache_update_done_i  (vif.update_done),
+      .tree_cache_update_drop_i  (1'b0)
   );
 
   meta_env env;
@@ -70,6 +86,11 @@ module tb_meta_cache #(
       vif.r = env.memory.r;
       vif.b_valid = env.memory.b_valid;
       vif.b = env.memory.b;
+      vif.verify_ready = env.memory.verify_ready;
+      vif.tree_fill_valid = env.memory.tree_fill_valid;
+      vif.tree_fill = env.memory.tree_fill;
+      vif.update_ready = env.memory.update_ready;
+      vif.update_done = env.memory.update_done;
       env.resolve();
     end
   end
@@ -82,6 +103,7 @@ module tb_meta_cache #(
   int unsigned seen_writeback_wait;
   int unsigned seen_resource_wait;
   int unsigned seen_replay;
+  int unsigned writebacks_started;
 
   always @(negedge clk) begin
     if (vif.rst_n) begin
@@ -92,6 +114,7 @@ module tb_meta_cache #(
       seen_writeback_wait += int'(dut.commit_bounce && dut.evict_match && !dut.evict_match_queued);
       seen_resource_wait += int'(dut.commit_bounce && !dut.evict_match);
       seen_replay += int'(dut.commit_replay);
+      writebacks_started += int'(vif.aw_valid && vif.aw_ready);
     end
   end
 
@@ -207,12 +230,17 @@ module tb_meta_cache #(
     env = new(vif);
     vif.rst_n = 1'b0;
     vif.flush = 1'b0;
+    vif.fail = 1'b0;
     vif.req_valid = '0;
     vif.ar_ready = 1'b0;
     vif.aw_ready = 1'b0;
     vif.w_ready = 1'b0;
     vif.r_valid = 1'b0;
     vif.b_valid = 1'b0;
+    vif.verify_ready = 1'b0;
+    vif.tree_fill_valid = 1'b0;
+    vif.update_ready = 1'b0;
+    vif.update_done = 1'b0;
     group_errors = 0;
     failed_groups = 0;
 
@@ -331,9 +359,49 @@ module tb_meta_cache #(
     if (env.memory.mem.get(lines[1]) != memory_line) env.sb.fail("flush wrote a line back");
     report("flush");
 
+    // The fail state starts no write-back and drops the queued ones, and a reset follows it
+    begin
+      int unsigned started;
+      int unsigned dropped;
+      env.memory.aw_percent = 2;
+      foreach (sets_used[s]) begin
+        for (int unsigned k = 0; k < META_WAYS; k++) begin
+          directed(k % NUM_META_CLIENTS, make_line(
+                   base_tag + TAG_W'(HOT_TAGS + COLD_LINES + k), sets_used[s]), META_OP_WRITE, 2'd0,
+                   random_word());
+        end
+        for (int unsigned k = 0; k < META_WAYS; k++) begin
+          directed(0, make_line(~base_tag - TAG_W'(SWEEP_LINES + k), sets_used[s]), META_OP_READ,
+                   2'd0, '0);
+        end
+      end
+      wait_for_clients("fail state");
+      @(negedge clk);
+      vif.fail = 1'b1;
+      #1;
+      started = writebacks_started + int'(vif.aw_valid);
+      dropped = 0;
+      for (int e = 0; e < NUM_EVICT_ENTRIES; e++) begin
+        dropped += int'(dut.u_evict.busy[e] && dut.u_evict.state_q[e] != dut.u_evict.ENTRY_WRITE
+                        && dut.u_evict.state_q[e] != dut.u_evict.ENTRY_TAKE);
+      end
+      env.memory.aw_percent = 100;
+      wait_for_idle("fail state");
+      if (writebacks_started > started) begin
+        env.sb.fail($sformatf(
+                    "%0d write-backs started in the fail state", writebacks_started - started));
+      end
+      if (dropped == 0) env.sb.fail("fail state found no queued write-back to drop");
+      @(negedge clk);
+      vif.fail = 1'b0;
+      reset_cycles(3);
+      report("fail state drops queued write-backs");
+    end
+
     // The stimulus must have reached the cases it is built for
     if (seen_miss == 0 || seen_merge == 0 || seen_dirty_victim == 0 || seen_take_back == 0 ||
-        seen_writeback_wait == 0 || seen_resource_wait == 0 || seen_replay == 0) begin
+        seen_writeback_wait == 0 || seen_resource_wait == 0 || seen_replay == 0 ||
+        env.memory.verify_walks == 0 || env.memory.update_walks == 0) begin
       env.sb.fail("a stimulus case was never reached");
     end
     report("stimulus coverage");
@@ -343,6 +411,8 @@ module tb_meta_cache #(
     $display("misses %0d, merges %0d, dirty victims %0d, take-backs %0d, write-back waits %0d,",
              seen_miss, seen_merge, seen_dirty_victim, seen_take_back, seen_writeback_wait);
     $display("resource waits %0d, replays %0d", seen_resource_wait, seen_replay);
+    $display("verify walks %0d, update walks %0d", env.memory.verify_walks,
+             env.memory.update_walks);
     $display("fastest read, request offered to response: %0d cycles", env.clients[0].fastest_read);
     if (failed_groups == 0) begin
       $display("PASS tb_meta_cache");

@@ -1,0 +1,807 @@
+// Tree engine unit testbench: metadata cache, tree engine and MAC engine against a memory model
+module tb_tree_engine #(
+    parameter int unsigned CACHE_KB = 4
+);
+  import bm_pkg::*;
+  import bm_crypto_pkg::*;
+  import tree_engine_tb_pkg::*;
+
+  localparam int unsigned SETS = CACHE_KB * 1024 / (LINE_BYTES * META_WAYS);
+  localparam int unsigned SWEEP_LINES = 2 * META_WAYS;
+  localparam int unsigned WAIT_LIMIT = 400000;
+  localparam int unsigned RANDOM_PAGES = 40;
+  localparam int unsigned RANDOM_REQUESTS = 1500;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Design
+
+  cfg_t cfg;
+  logic flush;
+  logic zeroize;
+  logic key_load;
+  aes_key_t mac_key;
+  logic key_ready;
+
+  logic [NUM_META_CLIENTS-1:0] req_valid;
+  meta_req_t req[NUM_META_CLIENTS];
+  logic [NUM_META_CLIENTS-1:0] req_ready;
+  logic [NUM_META_CLIENTS-1:0] rsp_valid;
+  meta_rsp_t rsp[NUM_META_CLIENTS];
+
+  logic cache_ar_valid;
+  eng_cmd_t cache_ar;
+  logic cache_ar_ready;
+  logic cache_r_valid;
+  eng_r_t cache_r;
+  logic cache_aw_valid;
+  eng_cmd_t cache_aw;
+  logic cache_aw_ready;
+  logic cache_w_valid;
+  eng_w_t cache_w;
+  logic cache_w_ready;
+  logic cache_b_valid;
+  eng_b_t cache_b;
+
+  logic tree_ar_valid;
+  eng_cmd_t tree_ar;
+  logic tree_ar_ready;
+  logic tree_r_valid;
+  eng_r_t tree_r;
+  logic tree_aw_valid;
+  eng_cmd_t tree_aw;
+  logic tree_aw_ready;
+  logic tree_w_valid;
+  eng_w_t tree_w;
+  logic tree_w_ready;
+  logic tree_b_valid;
+  eng_b_t tree_b;
+
+  logic cache_idle;
+  logic cache_fault_valid;
+  fault_t cache_fault;
+  logic tree_busy;
+  logic tree_fault_valid;
+  fault_t tree_fault;
+
+  logic cache_tree_verify_valid;
+  line_addr_t cache_tree_verify_line;
+  logic [2:0] cache_tree_verify_mshr;
+  logic tree_cache_verify_ready;
+  logic tree_cache_fill_valid;
+  eng_r_t tree_cache_fill;
+  logic cache_tree_fill_ready;
+  logic cache_tree_update_valid;
+  line_addr_t cache_tree_update_line;
+  logic cache_tree_update_urgent;
+  logic tree_cache_update_ready;
+  logic cache_tree_line_valid;
+  logic [AXI_DATA_W-1:0] cache_tree_line_data;
+  logic tree_cache_update_done;
+  logic tree_cache_update_drop;
+
+  logic tree_mac_gen_valid;
+  mac_gen_beat_t tree_mac_gen_beat;
+  logic mac_tree_gen_ready;
+  logic mac_tree_gen_valid;
+  mac_gen_rsp_t mac_tree_gen_rsp;
+
+  bm_meta_cache #(
+      .CACHE_KB(CACHE_KB)
+  ) u_cache (
+      .clk_i                     (clk),
+      .rst_ni                    (rst_n),
+      .cli_cache_req_valid_i     (req_valid),
+      .cli_cache_req_i           (req),
+      .cache_cli_req_ready_o     (req_ready),
+      .cache_cli_rsp_valid_o     (rsp_valid),
+      .cache_cli_rsp_o           (rsp),
+      .cache_mem_ar_valid_o      (cache_ar_valid),
+      .cache_mem_ar_o            (cache_ar),
+      .mem_cache_ar_ready_i      (cache_ar_ready),
+      .mem_cache_r_valid_i       (cache_r_valid),
+      .mem_cache_r_i             (cache_r),
+      .cache_mem_aw_valid_o      (cache_aw_valid),
+      .cache_mem_aw_o            (cache_aw),
+      .mem_cache_aw_ready_i      (cache_aw_ready),
+      .cache_mem_w_valid_o       (cache_w_valid),
+      .cache_mem_w_o             (cache_w),
+      .mem_cache_w_ready_i       (cache_w_ready),
+      .mem_cache_b_valid_i       (cache_b_valid),
+      .mem_cache_b_i             (cache_b),
+      .ctrl_flush_i              (flush),
+      .ctrl_fail_i               (cfg.fail),
+      .cache_ctrl_idle_o         (cache_idle),
+      .cache_ctrl_fault_valid_o  (cache_fault_valid),
+      .cache_ctrl_fault_o        (cache_fault),
+      .cache_tree_verify_valid_o (cache_tree_verify_valid),
+      .cache_tree_verify_line_o  (cache_tree_verify_line),
+      .cache_tree_verify_mshr_o  (cache_tree_verify_mshr),
+      .tree_cache_verify_ready_i (tree_cache_verify_ready),
+      .tree_cache_fill_valid_i   (tree_cache_fill_valid),
+      .tree_cache_fill_i         (tree_cache_fill),
+      .cache_tree_fill_ready_o   (cache_tree_fill_ready),
+      .cache_tree_update_valid_o (cache_tree_update_valid),
+      .cache_tree_update_line_o  (cache_tree_update_line),
+      .cache_tree_update_urgent_o(cache_tree_update_urgent),
+      .tree_cache_update_ready_i (tree_cache_update_ready),
+      .cache_tree_line_valid_o   (cache_tree_line_valid),
+      .cache_tree_line_data_o    (cache_tree_line_data),
+      .tree_cache_update_done_i  (tree_cache_update_done),
+      .tree_cache_update_drop_i  (tree_cache_update_drop)
+  );
+
+  bm_tree_engine u_tree (
+      .clk_i                     (clk),
+      .rst_ni                    (rst_n),
+      .cfg_i                     (cfg),
+      .ctrl_flush_i              (flush),
+      .ctrl_zeroize_i            (zeroize),
+      .tree_ctrl_busy_o          (tree_busy),
+      .tree_ctrl_fault_valid_o   (tree_fault_valid),
+      .tree_ctrl_fault_o         (tree_fault),
+      .tree_mac_gen_valid_o      (tree_mac_gen_valid),
+      .tree_mac_gen_beat_o       (tree_mac_gen_beat),
+      .mac_tree_gen_ready_i      (mac_tree_gen_ready),
+      .mac_tree_gen_valid_i      (mac_tree_gen_valid),
+      .mac_tree_gen_rsp_i        (mac_tree_gen_rsp),
+      .tree_mem_ar_valid_o       (tree_ar_valid),
+      .tree_mem_ar_o             (tree_ar),
+      .mem_tree_ar_ready_i       (tree_ar_ready),
+      .mem_tree_r_valid_i        (tree_r_valid),
+      .mem_tree_r_i              (tree_r),
+      .tree_mem_aw_valid_o       (tree_aw_valid),
+      .tree_mem_aw_o             (tree_aw),
+      .mem_tree_aw_ready_i       (tree_aw_ready),
+      .tree_mem_w_valid_o        (tree_w_valid),
+      .tree_mem_w_o              (tree_w),
+      .mem_tree_w_ready_i        (tree_w_ready),
+      .mem_tree_b_valid_i        (tree_b_valid),
+      .mem_tree_b_i              (tree_b),
+      .cache_tree_verify_valid_i (cache_tree_verify_valid),
+      .cache_tree_verify_line_i  (cache_tree_verify_line),
+      .cache_tree_verify_mshr_i  (cache_tree_verify_mshr),
+      .tree_cache_verify_ready_o (tree_cache_verify_ready),
+      .tree_cache_fill_valid_o   (tree_cache_fill_valid),
+      .tree_cache_fill_o         (tree_cache_fill),
+      .cache_tree_fill_ready_i   (cache_tree_fill_ready),
+      .cache_tree_update_valid_i (cache_tree_update_valid),
+      .cache_tree_update_line_i  (cache_tree_update_line),
+      .cache_tree_update_urgent_i(cache_tree_update_urgent),
+      .tree_cache_update_ready_o (tree_cache_update_ready),
+      .cache_tree_line_valid_i   (cache_tree_line_valid),
+      .cache_tree_line_data_i    (cache_tree_line_data),
+      .tree_cache_update_done_o  (tree_cache_update_done),
+      .tree_cache_update_drop_o  (tree_cache_update_drop)
+  );
+
+  logic mac_chk_mask_ready;
+  logic mac_chk_result_valid;
+  chk_slot_t mac_chk_result_slot;
+  logic mac_chk_result_match;
+  logic mac_hold;
+  logic mac_busy;
+
+  bm_mac_engine u_mac (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .ctrl_mac_key_load_i   (key_load),
+      .ctrl_mac_key_i        (mac_key),
+      .ctrl_mac_zeroize_i    (zeroize),
+      .mac_ctrl_key_ready_o  (key_ready),
+      .chk_mac_open_valid_i  (1'b0),
+      .chk_mac_open_slot_i   ('0),
+      .chk_mac_mask_valid_i  (1'b0),
+      .chk_mac_mask_i        ('0),
+      .mac_chk_mask_ready_o  (mac_chk_mask_ready),
+      .chk_mac_tag_valid_i   (1'b0),
+      .chk_mac_tag_slot_i    ('0),
+      .chk_mac_tag_i         ('0),
+      .mem_mac_rbeat_valid_i (1'b0),
+      .mem_mac_rbeat_slot_i  ('0),
+      .mem_mac_rbeat_index_i ('0),
+      .mem_mac_rbeat_data_i  ('0),
+      .mac_chk_result_valid_o(mac_chk_result_valid),
+      .mac_chk_result_slot_o (mac_chk_result_slot),
+      .mac_chk_result_match_o(mac_chk_result_match),
+      .gen_mac_beat_valid_i  (tree_mac_gen_valid),
+      .gen_mac_beat_i        (tree_mac_gen_beat),
+      .mac_gen_beat_ready_o  (mac_tree_gen_ready),
+      .mac_gen_valid_o       (mac_tree_gen_valid),
+      .mac_gen_rsp_o         (mac_tree_gen_rsp),
+      .mac_mem_rready_hold_o (mac_hold),
+      .mac_ctrl_busy_o       (mac_busy)
+  );
+
+  // Models
+
+  shared_memory memory;
+  engine_port cache_port;
+  engine_port tree_port;
+  client_driver clients[NUM_META_CLIENTS];
+  layout map;
+  reference_tree reference;
+  line_data_t contents[line_addr_t];
+  bit written[line_addr_t];
+  fault_t faults[$];
+  int unsigned failed_groups;
+  int unsigned group_errors;
+  int unsigned verify_walks;
+  int unsigned update_walks;
+  int unsigned urgent_updates;
+  int unsigned concurrent_cycles;
+
+  function automatic logic [AXI_DATA_W-1:0] expected_word(line_addr_t line,
+                                                          logic [BEAT_W-1:0] word);
+    line_data_t data;
+    if (!contents.exists(line)) return '0;
+    data = contents[line];
+    return data[word];
+  endfunction
+
+  function automatic void set_word(line_addr_t line, logic [BEAT_W-1:0] word,
+                                   logic [AXI_DATA_W-1:0] value);
+    line_data_t data;
+    data = contents.exists(line) ? contents[line] : '0;
+    data[word] = value;
+    contents[line] = data;
+  endfunction
+
+  // Stimulus for the next edge, then the handshakes of that edge
+  always @(negedge clk) begin
+    if (memory != null && rst_n) begin
+      memory.cycle++;
+      cache_port.plan();
+      tree_port.plan();
+      foreach (clients[c]) clients[c].plan();
+    end
+    if (memory != null) begin
+      cache_ar_ready = cache_port.ar_ready;
+      cache_aw_ready = cache_port.aw_ready;
+      cache_w_ready = cache_port.w_ready;
+      cache_r_valid = cache_port.r_valid && rst_n;
+      cache_r = cache_port.r;
+      cache_b_valid = cache_port.b_valid && rst_n;
+      cache_b = cache_port.b;
+      tree_ar_ready = tree_port.ar_ready;
+      tree_aw_ready = tree_port.aw_ready;
+      tree_w_ready = tree_port.w_ready;
+      tree_r_valid = tree_port.r_valid && rst_n;
+      tree_r = tree_port.r;
+      tree_b_valid = tree_port.b_valid && rst_n;
+      tree_b = tree_port.b;
+      foreach (clients[c]) begin
+        req_valid[c] = clients[c].valid && rst_n;
+        req[c] = clients[c].req;
+      end
+    end
+    #1;
+    if (memory != null && rst_n) begin
+      if (cache_ar_valid && cache_ar_ready) cache_port.on_ar(cache_ar);
+      if (cache_aw_valid && cache_aw_ready) cache_port.on_aw(cache_aw);
+      if (cache_w_valid && cache_w_ready) cache_port.on_w(cache_w);
+      if (tree_ar_valid && tree_ar_ready) tree_port.on_ar(tree_ar);
+      if (tree_aw_valid && tree_aw_ready) tree_port.on_aw(tree_aw);
+      if (tree_w_valid && tree_w_ready) tree_port.on_w(tree_w);
+      foreach (clients[c]) begin
+        if (rsp_valid[c]) clients[c].on_response(rsp[c]);
+        if (req_valid[c] && req_ready[c]) clients[c].on_accept();
+      end
+      if (tree_fault_valid) faults.push_back(tree_fault);
+      if (cache_fault_valid) begin
+        memory.fail($sformatf(
+                    "cache fault %s at %h", cache_fault.fault_type.name(), cache_fault.addr));
+      end
+      verify_walks += int'(cache_tree_verify_valid && tree_cache_verify_ready);
+      update_walks += int'(cache_tree_update_valid && tree_cache_update_ready);
+      urgent_updates += int'(cache_tree_update_valid && tree_cache_update_ready
+                             && cache_tree_update_urgent);
+      concurrent_cycles += int'(u_tree.slot_idle == '0);
+    end
+  end
+
+  // Helpers
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic bit clients_done();
+    foreach (clients[c]) begin
+      if (!clients[c].done()) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic wait_for_idle(string what);
+    int unsigned waited;
+    int unsigned quiet_cycles;
+    waited = 0;
+    quiet_cycles = 0;
+    while (quiet_cycles < 20) begin
+      @(negedge clk);
+      #2;
+      waited++;
+      quiet_cycles = (clients_done() && cache_idle && !tree_busy && cache_port.quiet()
+                      && tree_port.quiet()) ? quiet_cycles + 1 : 0;
+      if (waited > WAIT_LIMIT) begin
+        memory.fail($sformatf("%s: never went idle", what));
+        return;
+      end
+    end
+  endtask
+
+  task automatic report(string group);
+    if (faults.size() != 0) begin
+      memory.fail($sformatf(
+                  "%s: %0d faults not expected, first %s level %0d at %h",
+                  group,
+                  faults.size(),
+                  faults[0].fault_type.name(),
+                  faults[0].level,
+                  faults[0].addr
+                  ));
+      faults.delete();
+    end
+    if (memory.errors == group_errors) begin
+      $display("PASS %s", group);
+    end else begin
+      $display("FAIL %s (%0d errors)", group, memory.errors - group_errors);
+      failed_groups++;
+    end
+    group_errors = memory.errors;
+  endtask
+
+  task automatic expect_fault(string what, fault_type_e fault_type, int unsigned level,
+                              line_addr_t line, bit fatal);
+    if (faults.size() == 0) begin
+      memory.fail($sformatf("%s: no %s fault", what, fault_type.name()));
+      return;
+    end
+    if (faults[0].fault_type != fault_type || faults[0].level != TREE_LEVEL_W'(level)
+        || faults[0].addr != {line, LINE_OFFSET_W'(0)} || faults[0].fatal != fatal) begin
+      memory.fail($sformatf(
+                  "%s: fault %s level %0d at %h fatal %0d, expected %s level %0d at %h",
+                  what,
+                  faults[0].fault_type.name(),
+                  faults[0].level,
+                  faults[0].addr,
+                  faults[0].fatal,
+                  fault_type.name(),
+                  level,
+                  {
+                    line, LINE_OFFSET_W'(0)
+                  }
+                  ));
+    end
+    void'(faults.pop_front());
+  endtask
+
+  // Reads of one word of each line, expected from the written contents
+  task automatic read_line(int unsigned client, line_addr_t line, expect_e outcome);
+    for (int w = 0; w < BEATS_PER_LINE; w++) begin
+      clients[client].push(META_OP_READ, line, BEAT_W'(w), expected_word(line, BEAT_W'(w)),
+                           outcome);
+    end
+  endtask
+
+  task automatic write_line(int unsigned client, line_addr_t line);
+    for (int w = 0; w < BEATS_PER_LINE; w++) begin
+      set_word(line, BEAT_W'(w), random_word());
+      clients[client].push(META_OP_WRITE, line, BEAT_W'(w), expected_word(line, BEAT_W'(w)),
+                           EXPECT_DATA);
+    end
+    written[line] = 1;
+  endtask
+
+  // Fresh counter blocks of the same set push every line of it out of the cache
+  function automatic longint unsigned sweep_page(int unsigned set, int unsigned k);
+    return map.pages() / 2 + longint'(set) + longint'(SETS) * longint'(k);
+  endfunction
+
+  task automatic sweep_set(line_addr_t line);
+    int unsigned set;
+    set = int'(line % SETS);
+    for (int unsigned k = 0; k < SWEEP_LINES; k++) begin
+      line_addr_t fresh;
+      fresh = map.ctr_line(sweep_page((set + SETS - int'(map.ctr_base % SETS)) % SETS, k));
+      clients[0].push(META_OP_READ, fresh, 2'd0, expected_word(fresh, 2'd0), EXPECT_DATA);
+      wait_for_idle("sweep");
+    end
+  endtask
+
+  // Every counter block that was written has left the chip, so memory and root must match the
+  // tree built from them
+  task automatic check_tree(string what);
+    line_data_t levels[TREE_DEPTH_MAX][longint unsigned];
+    tag_t root[TREE_ARITY];
+    int unsigned compared;
+    reference.blocks.delete();
+    foreach (written[line]) begin
+      line_data_t data;
+      data = contents[line];
+      reference.blocks[64'(line-map.ctr_base)] = data;
+    end
+    reference.build(levels, root);
+    compared = 0;
+    for (int unsigned k = 0; k < map.depth; k++) begin
+      line_data_t nodes[longint unsigned];
+      nodes = levels[k];
+      foreach (nodes[node]) begin
+        compared++;
+        if (memory.store.get(map.node_line(k, node)) != nodes[node]) begin
+          memory.fail($sformatf(
+                      "%s: level %0d node %0d in memory is %h, expected %h",
+                      what,
+                      k,
+                      node,
+                      memory.store.get(
+                          map.node_line(k, node)
+                      ),
+                      nodes[node]
+                      ));
+        end
+      end
+    end
+    for (int e = 0; e < TREE_ARITY; e++) begin
+      if (u_tree.root_q[e] != root[e]) begin
+        memory.fail($sformatf(
+                    "%s: root entry %0d is %h, expected %h", what, e, u_tree.root_q[e], root[e]));
+      end
+    end
+    if (compared == 0) memory.fail($sformatf("%s: nothing to compare", what));
+  endtask
+
+  task automatic start(int unsigned region_log2, logic [AXI_ADDR_W-1:0] meta_base);
+    @(negedge clk);
+    rst_n = 1'b0;
+    foreach (clients[c]) clients[c].forget();
+    cache_port.forget();
+    tree_port.forget();
+    faults.delete();
+    memory.writes_in_flight.delete();
+    contents.delete();
+    written.delete();
+    map = new(region_log2, meta_base);
+    cfg = map.cfg();
+    mac_key = {$urandom(), $urandom(), $urandom(), $urandom()};
+    reference = new(map, mac_key);
+    wait_cycles(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(2);
+    @(negedge clk);
+    key_load = 1'b1;
+    @(negedge clk);
+    key_load = 1'b0;
+    while (!key_ready) @(negedge clk);
+    @(negedge clk);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+  endtask
+
+  // Tests
+
+  task automatic run_depth(int unsigned region_log2, logic [AXI_ADDR_W-1:0] meta_base);
+    string name;
+    longint unsigned page;
+    longint unsigned sibling;
+    line_addr_t line;
+    line_addr_t path[TREE_DEPTH_MAX];
+    line_data_t saved;
+    int unsigned reads_before;
+
+    start(region_log2, meta_base);
+    name = $sformatf("depth %0d", map.depth);
+    page = longint'($urandom_range(1000, 8)) * 8 + 3;
+    sibling = page ^ 1;
+    line = map.ctr_line(page);
+    for (int unsigned k = 0; k < map.depth; k++) path[k] = map.node_line(k, page >> (3 * k));
+
+    // A zero root hides whatever memory holds below it
+    reads_before = tree_port.reads_done;
+    for (int c = 0; c < NUM_META_CLIENTS; c++) begin
+      read_line(c, map.ctr_line(page + longint'(c) * 8 + 16), EXPECT_DATA);
+    end
+    wait_for_idle(name);
+    if (tree_port.reads_done - reads_before < 4 * map.depth) begin
+      memory.fail($sformatf(
+                  "%s: %0d node reads for four walks", name, tree_port.reads_done - reads_before));
+    end
+    report($sformatf("%s: verify walks from a zero root", name));
+
+    // A dirty counter block leaves through an update walk that writes every ancestor
+    write_line(0, line);
+    wait_for_idle(name);
+    sweep_set(line);
+    check_tree(name);
+    report($sformatf("%s: update walk, ancestors off chip", name));
+
+    // The block comes back through a verify walk over the new path
+    read_line(1, line, EXPECT_DATA);
+    wait_for_idle(name);
+    report($sformatf("%s: verify walk of a written block", name));
+
+    // Its sibling has a zero entry in a written node and reads as zero
+    read_line(2, map.ctr_line(sibling), EXPECT_DATA);
+    wait_for_idle(name);
+    report($sformatf("%s: zero entry in a written node", name));
+
+    // A second update walk changes one entry of nodes that already hold another
+    write_line(3, map.ctr_line(sibling));
+    wait_for_idle(name);
+    sweep_set(map.ctr_line(sibling));
+    sweep_set(line);
+    check_tree(name);
+    read_line(0, line, EXPECT_DATA);
+    read_line(1, map.ctr_line(sibling), EXPECT_DATA);
+    wait_for_idle(name);
+    report($sformatf("%s: update walk into written nodes", name));
+
+    // A modified node at any level fails the walk with that level, and nothing is installed
+    for (int unsigned k = 0; k < map.depth; k++) begin
+      sweep_set(line);
+      saved = memory.store.get(path[k]);
+      memory.store.put(path[k], saved ^ (line_data_t'(1) << $urandom_range(LINE_W - 1, 0)));
+      read_line(2, line, EXPECT_ERROR);
+      wait_for_idle(name);
+      expect_fault($sformatf("%s: tamper at level %0d", name, k), FAULT_TREE_VERIFY, k, path[k],
+                   1'b0);
+      memory.store.put(path[k], saved);
+      read_line(3, line, EXPECT_DATA);
+      wait_for_idle(name);
+    end
+    report($sformatf("%s: tampered node at every level", name));
+
+    // A read error on a walk fetch fails the walk as a metadata read error
+    begin
+      int unsigned k;
+      k = $urandom_range(map.depth - 1, 0);
+      sweep_set(line);
+      memory.read_error[path[k]] = 1;
+      read_line(0, line, EXPECT_ERROR);
+      wait_for_idle(name);
+      expect_fault($sformatf("%s: read error at level %0d", name, k), FAULT_META_READ, k, path[k],
+                   1'b0);
+      read_line(0, line, EXPECT_DATA);
+      wait_for_idle(name);
+    end
+    report($sformatf("%s: read error on a walk fetch", name));
+
+    // Random reads and writes from four clients on their own pages, then a drain
+    begin
+      longint unsigned pool[NUM_META_CLIENTS][$];
+      bit taken[longint unsigned];
+      for (int unsigned n = 0; n < RANDOM_PAGES; n++) begin
+        longint unsigned random_page;
+        // A third of the pages share nodes, the rest are spread over the lower half
+        random_page = (n % 3 == 0) ? (page & ~64'd7) + 64'(n % 8) + 64'd64
+            : longint'($urandom_range(int'(map.pages() / 2 - 1), 0));
+        if (taken.exists(random_page)) continue;
+        taken[random_page] = 1;
+        pool[n%NUM_META_CLIENTS].push_back(random_page);
+      end
+      foreach (clients[c]) begin
+        clients[c].max_outstanding = $urandom_range(8, 1);
+      end
+      tree_port.latency_max = 120;
+      for (int unsigned r = 0; r < RANDOM_REQUESTS; r++) begin
+        int unsigned c;
+        line_addr_t  random_line;
+        c = $urandom_range(NUM_META_CLIENTS - 1, 0);
+        random_line = map.ctr_line(pool[c][$urandom_range(pool[c].size()-1, 0)]);
+        if (chance(30)) begin
+          logic [BEAT_W-1:0] word;
+          word = BEAT_W'($urandom_range(BEATS_PER_LINE - 1, 0));
+          set_word(random_line, word, random_word());
+          written[random_line] = 1;
+          clients[c].push(META_OP_WRITE, random_line, word, expected_word(random_line, word),
+                          EXPECT_DATA);
+        end else begin
+          logic [BEAT_W-1:0] word;
+          word = BEAT_W'($urandom_range(BEATS_PER_LINE - 1, 0));
+          clients[c].push(META_OP_READ, random_line, word, expected_word(random_line, word),
+                          EXPECT_DATA);
+        end
+        if (r % 64 == 63) wait_cycles($urandom_range(200, 0));
+      end
+      wait_for_idle(name);
+
+      // Dirty blocks of one set, written faster than slow update walks can take them, fill
+      // the eviction buffer past half
+      begin
+        longint unsigned base;
+        base = longint'($urandom_range(int'(map.pages() / 4), 0)) & ~longint'(SETS - 1);
+        tree_port.latency_min = 100;
+        tree_port.latency_max = 200;
+        for (int unsigned k = 0; k < 24; k++) begin
+          line_addr_t burst_line;
+          burst_line = map.ctr_line(base + longint'(SETS) * longint'(k));
+          set_word(burst_line, 2'd1, random_word());
+          written[burst_line] = 1;
+          clients[k%NUM_META_CLIENTS].push(META_OP_WRITE, burst_line, 2'd1, expected_word(
+                                           burst_line, 2'd1), EXPECT_DATA);
+        end
+        wait_for_idle(name);
+        tree_port.latency_min = 4;
+      end
+      tree_port.latency_max = 40;
+      foreach (clients[c]) begin
+        clients[c].max_outstanding = 8;
+      end
+      for (int unsigned set = 0; set < SETS; set++) begin
+        sweep_set(map.ctr_base + line_addr_t'(set));
+      end
+      check_tree(name);
+    end
+    report($sformatf("%s: random traffic and drain", name));
+  endtask
+
+  // Update walks that meet a bad ancestor or a failed write-back are fatal
+  task automatic run_update_faults();
+    longint unsigned page;
+    line_addr_t line;
+    line_addr_t parent;
+    line_data_t saved;
+    line_data_t kept;
+    int unsigned writes_before;
+    int unsigned cache_writes_before;
+
+    start(26, 40'h10_0000_0000);
+    page   = longint'($urandom_range(500, 8)) * 8;
+    line   = map.ctr_line(page);
+    parent = map.node_line(1, page >> 3);
+
+    write_line(0, line);
+    wait_for_idle("update faults");
+    sweep_set(line);
+    write_line(1, line);
+    wait_for_idle("update faults");
+    saved = memory.store.get(parent);
+    memory.store.put(parent, saved ^ (line_data_t'(1) << 77));
+    kept = memory.store.get(line);
+    sweep_set(line);
+    expect_fault("update walk over a modified parent", FAULT_TREE_UPDATE, 1, parent, 1'b1);
+    if (memory.store.get(line) != kept) memory.fail("block of a failed update walk written back");
+    report("update walk over a modified parent");
+
+    start(26, 40'h10_0000_0000);
+    write_line(0, line);
+    wait_for_idle("update faults");
+    sweep_set(line);
+    write_line(1, line);
+    wait_for_idle("update faults");
+    memory.read_error[parent] = 1;
+    kept = memory.store.get(line);
+    sweep_set(line);
+    expect_fault("read error in an update walk", FAULT_TREE_UPDATE, 1, parent, 1'b1);
+    if (memory.store.get(line) != kept) memory.fail("block of a failed update walk written back");
+    report("read error in an update walk");
+
+    start(26, 40'h10_0000_0000);
+    write_line(0, line);
+    wait_for_idle("update faults");
+    memory.write_error[map.node_line(2, page>>6)] = 1;
+    sweep_set(line);
+    expect_fault("failed write-back of an ancestor", FAULT_META_WRITE, 2, map.node_line(2, page >> 6
+                 ), 1'b1);
+    report("failed write-back of an ancestor");
+
+    // Zeroization ends the walks in flight with an answer to every request and no fault
+    start(26, 40'h10_0000_0000);
+    for (int c = 0; c < NUM_META_CLIENTS; c++) begin
+      read_line(c, map.ctr_line(page + 64 * longint'(c)), EXPECT_ANY);
+    end
+    wait_cycles($urandom_range(40, 5));
+    @(negedge clk);
+    zeroize  = 1'b1;
+    cfg.fail = 1'b1;
+    @(negedge clk);
+    zeroize = 1'b0;
+    wait_for_idle("zeroize");
+    for (int e = 0; e < TREE_ARITY; e++) begin
+      if (u_tree.root_q[e] != '0) memory.fail("zeroize left a root entry");
+    end
+    report("zeroize during walks");
+
+    // The fail state in the middle of an update walk: no more node writes, and the block is
+    // dropped instead of written back
+    start(26, 40'h10_0000_0000);
+    write_line(0, line);
+    wait_for_idle("fail during update walk");
+    kept = memory.store.get(line);
+    tree_port.latency_min = 60;
+    tree_port.latency_max = 80;
+    for (int unsigned k = 0; k < SWEEP_LINES; k++) begin
+      line_addr_t fresh;
+      fresh = map.ctr_line(sweep_page(int'((line + SETS - map.ctr_base % SETS) % SETS), k));
+      clients[0].push(META_OP_READ, fresh, 2'd0, '0, EXPECT_ANY);
+    end
+    begin
+      int unsigned waited;
+      waited = 0;
+      while (!(tree_aw_valid && u_tree.slot_update[0]) && waited < WAIT_LIMIT) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited == WAIT_LIMIT) memory.fail("update walk never reached its chain");
+    end
+    writes_before = tree_port.writes_done + tree_port.writes.size()
+        + tree_port.responses.size() + 1;
+    cache_writes_before = cache_port.writes_done + cache_port.writes.size()
+        + cache_port.responses.size() + int'(cache_aw_valid);
+    @(negedge clk);
+    zeroize  = 1'b1;
+    cfg.fail = 1'b1;
+    @(negedge clk);
+    zeroize = 1'b0;
+    wait_for_idle("fail during update walk");
+    if (tree_port.writes_done > writes_before) begin
+      memory.fail($sformatf(
+                  "%0d node writes after the fail state", tree_port.writes_done - writes_before));
+    end
+    if (memory.store.get(line) != kept) memory.fail("block of an aborted update walk written back");
+    if (cache_port.writes_done > cache_writes_before) begin
+      memory.fail($sformatf(
+                  "%0d cache write-backs started in the fail state",
+                  cache_port.writes_done - cache_writes_before
+                  ));
+    end
+    tree_port.latency_min = 4;
+    tree_port.latency_max = 40;
+    report("fail state during an update walk");
+  endtask
+
+  initial begin
+    memory = new();
+    cache_port = new("cache", memory);
+    tree_port = new("tree", memory);
+    foreach (clients[c]) clients[c] = new(c, memory);
+    rst_n = 1'b0;
+    flush = 1'b0;
+    zeroize = 1'b0;
+    key_load = 1'b0;
+    mac_key = '0;
+    cfg = '0;
+    req_valid = '0;
+    failed_groups = 0;
+    group_errors = 0;
+    verify_walks = 0;
+    update_walks = 0;
+    urgent_updates = 0;
+    concurrent_cycles = 0;
+    if (model_self_test() != 0) begin
+      $error("libcrypto model self test failed");
+      failed_groups++;
+    end
+
+    run_depth(26, 40'h00_1000_0000);
+    run_depth(34, 40'h80_0000_0000);
+    run_update_faults();
+
+    if (verify_walks == 0 || update_walks == 0 || urgent_updates == 0
+        || concurrent_cycles == 0) begin
+      memory.fail("a stimulus case was never reached");
+    end
+    report("stimulus coverage");
+
+    $display("verify walks %0d, update walks %0d (%0d urgent), node reads %0d, node writes %0d",
+             verify_walks, update_walks, urgent_updates, tree_port.reads_done,
+             tree_port.writes_done);
+    $display("cycles with two walks running: %0d", concurrent_cycles);
+    if (failed_groups == 0) begin
+      $display("PASS tb_tree_engine");
+    end else begin
+      $display("FAIL tb_tree_engine: %0d groups failed", failed_groups);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,458 @@
+// Memory model, layout and reference tree of the tree engine testbench
+package tree_engine_tb_pkg;
+  import bm_pkg::*;
+  import bm_crypto_pkg::*;
+
+  typedef logic [BEATS_PER_LINE-1:0][AXI_DATA_W-1:0] line_data_t;
+
+  localparam int unsigned ENG_IDS = 2 ** ENG_INDEX_W;
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] random_word();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t data;
+    for (int b = 0; b < BEATS_PER_LINE; b++) data[b] = random_word();
+    return data;
+  endfunction
+
+  function automatic tag_t entry_of(tag_t tag);
+    return tag | 64'h8000_0000_0000_0000;
+  endfunction
+
+  // Region and metadata layout as the address map gives it
+  class layout;
+    int unsigned region_log2;
+    logic [AXI_ADDR_W-1:0] region_base;
+    logic [AXI_ADDR_W-1:0] meta_base;
+    int unsigned depth;
+    line_addr_t ctr_base;
+    line_addr_t level_base[TREE_DEPTH_MAX];
+
+    function new(int unsigned region_log2, logic [AXI_ADDR_W-1:0] meta_base);
+      longint unsigned size;
+      longint unsigned next;
+      this.region_log2 = region_log2;
+      this.region_base = '0;
+      this.meta_base = meta_base;
+      depth = (region_log2 - 12 + 2) / 3;
+      size = 64'd1 << region_log2;
+      ctr_base = line_addr_t'((64'(meta_base) + size / 8) >> LINE_OFFSET_W);
+      next = 64'(meta_base) + size / 8 + size / 64;
+      level_base[0] = ctr_base;
+      for (int k = 1; k < TREE_DEPTH_MAX; k++) begin
+        level_base[k] = line_addr_t'(next >> LINE_OFFSET_W);
+        if (k < depth) next += (size >> (12 + 3 * k)) * 64;
+      end
+    endfunction
+
+    function cfg_t cfg();
+      cfg_t value;
+      value = '0;
+      value.protect = 1'b1;
+      value.region_base = region_base;
+      value.region_log2 = REGION_LOG2_W'(region_log2);
+      value.meta_base = meta_base;
+      value.mac_base_line = line_addr_t'(meta_base >> LINE_OFFSET_W);
+      value.ctr_base_line = ctr_base;
+      for (int k = 1; k < TREE_DEPTH_MAX; k++) value.tree_base_line[k] = level_base[k];
+      value.tree_depth = TREE_LEVEL_W'(depth);
+      return value;
+    endfunction
+
+    function longint unsigned pages();
+      return 64'd1 << (region_log2 - 12);
+    endfunction
+
+    function line_addr_t node_line(int unsigned level, longint unsigned node);
+      return level_base[level] + line_addr_t'(node);
+    endfunction
+
+    function line_addr_t ctr_line(longint unsigned page);
+      return node_line(0, page);
+    endfunction
+  endclass
+
+  // Line contents, all lines start with junk that a zero entry must hide
+  class line_store;
+    line_data_t lines[line_addr_t];
+
+    function line_data_t get(line_addr_t line);
+      if (!lines.exists(line)) lines[line] = random_line();
+      return lines[line];
+    endfunction
+
+    function void put(line_addr_t line, line_data_t data);
+      lines[line] = data;
+    endfunction
+  endclass
+
+  typedef struct {
+    logic [ENG_INDEX_W-1:0] index;
+    line_addr_t line;
+    line_data_t data;
+    bit err;
+    longint due;
+  } read_t;
+
+  typedef struct {
+    logic [ENG_INDEX_W-1:0] index;
+    line_addr_t line;
+    line_data_t data;
+    int unsigned beats;
+    bit err;
+    longint due;
+  } write_t;
+
+  // Memory shared by the cache and the tree engine, each on its own engine port
+  class shared_memory;
+    line_store store;
+    int unsigned writes_in_flight[line_addr_t];
+    bit read_error[line_addr_t];
+    bit write_error[line_addr_t];
+    int unsigned errors;
+    longint cycle;
+
+    function new();
+      store = new();
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      $error("%s", message);
+    endfunction
+
+    function int unsigned in_flight(line_addr_t line);
+      return writes_in_flight.exists(line) ? writes_in_flight[line] : 0;
+    endfunction
+  endclass
+
+  // One engine port: random ready, latency and beat gaps, bursts never interleaved
+  class engine_port;
+    string name;
+    shared_memory memory;
+    read_t reads[$];
+    bit burst_active;
+    read_t burst;
+    int unsigned burst_beat;
+    write_t writes[$];
+    write_t responses[$];
+    bit read_busy[ENG_IDS];
+    bit write_busy[ENG_IDS];
+    int unsigned ready_percent;
+    int unsigned beat_percent;
+    int unsigned latency_min;
+    int unsigned latency_max;
+    int unsigned reads_done;
+    int unsigned writes_done;
+    line_addr_t read_lines[$];
+
+    bit ar_ready;
+    bit aw_ready;
+    bit w_ready;
+    bit r_valid;
+    eng_r_t r;
+    bit b_valid;
+    eng_b_t b;
+
+    function new(string name, shared_memory memory);
+      this.name = name;
+      this.memory = memory;
+      ready_percent = 70;
+      beat_percent = 80;
+      latency_min = 4;
+      latency_max = 40;
+      forget();
+    endfunction
+
+    function void forget();
+      reads.delete();
+      writes.delete();
+      responses.delete();
+      burst_active = 0;
+      foreach (read_busy[i]) read_busy[i] = 0;
+      foreach (write_busy[i]) write_busy[i] = 0;
+      ar_valid_reset();
+    endfunction
+
+    function void ar_valid_reset();
+      ar_ready = 0;
+      aw_ready = 0;
+      w_ready  = 0;
+      r_valid  = 0;
+      b_valid  = 0;
+    endfunction
+
+    function bit quiet();
+      return reads.size() == 0 && !burst_active && writes.size() == 0 && responses.size() == 0;
+    endfunction
+
+    function void on_ar(eng_cmd_t ar);
+      read_t read;
+      read.index = ar.index;
+      read.line  = ar.line_addr;
+      if (read_busy[read.index])
+        memory.fail($sformatf("%s: read index %0d reused", name, read.index));
+      if (memory.in_flight(read.line) != 0) begin
+        memory.fail($sformatf("%s: read of line %h while its write is in flight", name, read.line));
+      end
+      read_busy[read.index] = 1;
+      read.data = memory.store.get(read.line);
+      read.err = memory.read_error.exists(read.line);
+      if (read.err) memory.read_error.delete(read.line);
+      read.due = memory.cycle + longint'($urandom_range(latency_max, latency_min));
+      reads.push_back(read);
+      read_lines.push_back(read.line);
+    endfunction
+
+    function void on_aw(eng_cmd_t aw);
+      write_t write;
+      write.index = aw.index;
+      write.line  = aw.line_addr;
+      write.beats = 0;
+      if (write_busy[write.index]) begin
+        memory.fail($sformatf("%s: write index %0d reused", name, write.index));
+      end
+      if (memory.in_flight(write.line) != 0) begin
+        memory.fail($sformatf("%s: second write of line %h in flight", name, write.line));
+      end
+      write_busy[write.index] = 1;
+      memory.writes_in_flight[write.line] = 1;
+      writes.push_back(write);
+    endfunction
+
+    function void on_w(eng_w_t w);
+      write_t write;
+      if (writes.size() == 0) begin
+        memory.fail($sformatf("%s: W beat without AW", name));
+        return;
+      end
+      write = writes[0];
+      write.data[write.beats] = w.data;
+      if (w.last != (write.beats == BEATS_PER_LINE - 1)) begin
+        memory.fail($sformatf("%s: W beat %0d with last %0d", name, write.beats, w.last));
+      end
+      write.beats++;
+      if (write.beats == BEATS_PER_LINE) begin
+        write.due = memory.cycle + longint'($urandom_range(latency_max, latency_min));
+        write.err = memory.write_error.exists(write.line);
+        if (write.err) memory.write_error.delete(write.line);
+        responses.push_back(write);
+        void'(writes.pop_front());
+      end else begin
+        writes[0] = write;
+      end
+    endfunction
+
+    function void plan();
+      ar_ready = chance(ready_percent);
+      aw_ready = chance(ready_percent);
+      w_ready  = writes.size() > 0 && chance(ready_percent);
+
+      r_valid  = 0;
+      if (!burst_active && reads.size() > 0) begin
+        int unsigned pick;
+        pick = $urandom_range(reads.size() - 1, 0);
+        if (reads[pick].due <= memory.cycle) begin
+          burst = reads[pick];
+          reads.delete(pick);
+          burst_active = 1;
+          burst_beat   = 0;
+        end
+      end
+      if (burst_active && chance(beat_percent)) begin
+        r_valid = 1;
+        r.index = burst.index;
+        r.data  = burst.data[burst_beat];
+        r.beat  = BEAT_W'(burst_beat);
+        r.last  = (burst_beat == BEATS_PER_LINE - 1);
+        r.resp  = burst.err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        burst_beat++;
+        if (burst_beat == BEATS_PER_LINE) begin
+          burst_active = 0;
+          read_busy[burst.index] = 0;
+          reads_done++;
+        end
+      end
+
+      // A write that is answered with an error leaves memory unchanged
+      b_valid = 0;
+      if (responses.size() > 0 && responses[0].due <= memory.cycle) begin
+        write_t write;
+        write   = responses.pop_front();
+        b_valid = 1;
+        b.index = write.index;
+        b.resp  = write.err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        if (!write.err) memory.store.put(write.line, write.data);
+        write_busy[write.index] = 0;
+        memory.writes_in_flight[write.line] = 0;
+        writes_done++;
+      end
+    endfunction
+  endclass
+
+  typedef enum int {
+    EXPECT_DATA,
+    EXPECT_ERROR,
+    EXPECT_ANY
+  } expect_e;
+
+  typedef struct {
+    meta_req_t req;
+    logic [AXI_DATA_W-1:0] data;
+    expect_e outcome;
+  } request_t;
+
+  // One cache client with up to eight requests in flight, each checked against the value the
+  // test expected when it queued it
+  class client_driver;
+    int unsigned index;
+    shared_memory memory;
+    request_t queue[$];
+    request_t out[2**META_TAG_W];
+    bit out_valid[2**META_TAG_W];
+    int unsigned outstanding;
+    int unsigned max_outstanding;
+    bit valid;
+    meta_req_t req;
+    int unsigned responses;
+    int unsigned error_responses;
+
+    function new(int unsigned index, shared_memory memory);
+      this.index = index;
+      this.memory = memory;
+      max_outstanding = 8;
+      forget();
+    endfunction
+
+    function void forget();
+      queue.delete();
+      foreach (out_valid[t]) out_valid[t] = 0;
+      outstanding = 0;
+      valid = 0;
+    endfunction
+
+    function void push(meta_op_e op, line_addr_t line, logic [BEAT_W-1:0] word,
+                       logic [AXI_DATA_W-1:0] data, expect_e outcome);
+      request_t request;
+      request.req = '0;
+      request.req.op = op;
+      request.req.cls = META_CLASS_CTR;
+      request.req.line_addr = line;
+      request.req.word = word;
+      request.req.wmask = 2'b11;
+      request.req.wdata = (op == META_OP_WRITE) ? data : '0;
+      request.data = data;
+      request.outcome = outcome;
+      queue.push_back(request);
+    endfunction
+
+    function bit done();
+      return queue.size() == 0 && outstanding == 0 && !valid;
+    endfunction
+
+    function void plan();
+      if (valid || queue.size() == 0 || outstanding >= max_outstanding) return;
+      for (int t = 0; t < 2 ** META_TAG_W; t++) begin
+        if (!out_valid[t]) begin
+          request_t request;
+          request = queue.pop_front();
+          request.req.tag = META_TAG_W'(t);
+          out[t] = request;
+          out_valid[t] = 1;
+          req = request.req;
+          valid = 1;
+          return;
+        end
+      end
+    endfunction
+
+    function void on_accept();
+      valid = 0;
+      outstanding++;
+    endfunction
+
+    function void on_response(meta_rsp_t rsp);
+      request_t request;
+      responses++;
+      if (!out_valid[rsp.tag]) begin
+        memory.fail($sformatf(
+                    "client %0d: response with tag %0d that has no request", index, rsp.tag));
+        return;
+      end
+      request = out[rsp.tag];
+      out_valid[rsp.tag] = 0;
+      outstanding--;
+      error_responses += int'(rsp.err);
+      if (request.outcome == EXPECT_ANY) return;
+      if (rsp.err != (request.outcome == EXPECT_ERROR)) begin
+        memory.fail($sformatf(
+                    "client %0d: line %h word %0d answered with err %0d",
+                    index,
+                    request.req.line_addr,
+                    request.req.word,
+                    rsp.err
+                    ));
+      end else if (!rsp.err && request.req.op == META_OP_READ && rsp.rdata != request.data) begin
+        memory.fail($sformatf(
+                    "client %0d: line %h word %0d read %h, expected %h",
+                    index,
+                    request.req.line_addr,
+                    request.req.word,
+                    rsp.rdata,
+                    request.data
+                    ));
+      end
+    endfunction
+  endclass
+
+  // Tree as the interface specification defines it, built from the counter blocks that have left
+  // the chip. A node whose subtree holds no written block is all zero and is not compared.
+  class reference_tree;
+    layout map;
+    aes_key_t key;
+    line_data_t blocks[longint unsigned];
+
+    function new(layout map, aes_key_t key);
+      this.map = map;
+      this.key = key;
+    endfunction
+
+    function tag_t tag_of(int unsigned level, longint unsigned node, line_data_t data);
+      return node_tag_of(key, map.node_line(level, node), TREE_LEVEL_W'(level), line_t'(data));
+    endfunction
+
+    // Nodes of one level that have written descendants, with their contents
+    function void build(output line_data_t levels[TREE_DEPTH_MAX][longint unsigned],
+                        output tag_t root[TREE_ARITY]);
+      foreach (root[e]) root[e] = '0;
+      foreach (blocks[page]) levels[0][page] = blocks[page];
+      for (int unsigned k = 1; k <= map.depth; k++) begin
+        line_data_t children[longint unsigned];
+        children = levels[k-1];
+        foreach (children[child]) begin
+          longint unsigned parent;
+          int unsigned slot;
+          tag_t entry;
+          line_data_t node;
+          parent = child >> 3;
+          slot   = int'(child & 7);
+          entry  = entry_of(tag_of(k - 1, child, children[child]));
+          if (k == map.depth) begin
+            root[slot] = entry;
+          end else begin
+            node = levels[k].exists(parent) ? levels[k][parent] : '0;
+            node[slot/2][64*(slot%2)+:64] = entry;
+            levels[k][parent] = node;
+          end
+        end
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,43 @@
+// Tree engine walk slots, node buffers and line jobs
+package bm_tree_pkg;
+
+  import bm_pkg::*;
+
+  localparam int unsigned WALK_SLOTS = 2;
+  localparam int unsigned WALK_SLOT_W = 1;
+  localparam int unsigned WALK_LEVELS = TREE_DEPTH_MAX;
+  localparam int unsigned WALK_LEVEL_W = 3;
+  localparam int unsigned NODE_BUFFERS = WALK_SLOTS * WALK_LEVELS;
+  localparam int unsigned ENTRY_POS_W = 3;
+  localparam int unsigned TREE_MSHR_W = $clog2(NUM_MSHRS);
+
+  // A node buffer is named by its walk slot and the level it holds, and the same number is the
+  // memory read index and the generation dest of that node
+  typedef logic [WALK_SLOT_W+WALK_LEVEL_W-1:0] node_index_t;
+  typedef logic [TAG_W-1:0] tree_entry_t;
+
+  typedef enum logic [1:0] {
+    JOB_HASH  = 2'd0,
+    JOB_FILL  = 2'd1,
+    JOB_WRITE = 2'd2
+  } job_kind_e;
+
+  // One pass over a buffered line. The line can be read as all zero, and one entry can be
+  // replaced on the way out.
+  typedef struct packed {
+    job_kind_e kind;
+    node_index_t index;
+    logic zero;
+    logic replace;
+    logic [ENTRY_POS_W-1:0] replace_pos;
+    tree_entry_t replace_entry;
+    logic fail;
+    logic [TREE_MSHR_W-1:0] mshr;
+  } line_job_t;
+
+  // Entry of a child as its parent holds it
+  function automatic tree_entry_t entry_of_tag(tag_t tag);
+    return tag | {1'b1, (TAG_W - 1)'(0)};
+  endfunction
+
+endpackage
