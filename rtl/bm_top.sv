@@ -134,7 +134,6 @@ module bm_top
   fault_t trk_ctrl_fault;
   logic [1:0] trk_ctrl_decrypted_lines;
   logic [1:0] src_ctrl_validated_lines;
-  logic mac_result_data_slot;
   logic [NUM_BUSY_SRCS-1:0] unit_ctrl_busy;
 
   // Counter manager
@@ -216,6 +215,80 @@ module bm_top
   eng_b_t mem_eng_b;
   logic mem_ctrl_eng_idle;
 
+  // Engine sharing
+  logic pad_req_valid;
+  pad_req_t pad_req;
+  logic pad_req_ready;
+  logic mac_gen_beat_valid;
+  mac_gen_beat_t mac_gen_beat;
+  logic mac_gen_beat_ready;
+  logic mac_gen_valid;
+  mac_gen_rsp_t mac_gen_rsp;
+  logic chk_mac_open_valid;
+  chk_slot_t chk_mac_open_slot;
+  logic chk_mac_mask_valid;
+  mac_chk_req_t chk_mac_mask;
+  logic mac_chk_mask_ready;
+  logic chk_mac_tag_valid;
+  chk_slot_t chk_mac_tag_slot;
+  tag_t chk_mac_tag;
+  logic mac_rbeat_valid;
+  chk_slot_t mac_rbeat_slot;
+
+  // Tree engine
+  logic tree_ctrl_busy;
+  logic tree_ctrl_fault_valid;
+  fault_t tree_ctrl_fault;
+  logic tree_mac_gen_valid;
+  mac_gen_beat_t tree_mac_gen_beat;
+  logic mac_tree_gen_ready;
+  logic mac_tree_gen_valid;
+  mac_gen_rsp_t mac_tree_gen_rsp;
+  logic cache_tree_verify_valid;
+  line_addr_t cache_tree_verify_line;
+  logic [2:0] cache_tree_verify_mshr;
+  logic tree_cache_verify_ready;
+  logic tree_cache_fill_valid;
+  eng_r_t tree_cache_fill;
+  logic cache_tree_fill_ready;
+  logic cache_tree_update_valid;
+  line_addr_t cache_tree_update_line;
+  logic cache_tree_update_urgent;
+  logic tree_cache_update_ready;
+  logic cache_tree_line_valid;
+  logic [AXI_DATA_W-1:0] cache_tree_line_data;
+  logic tree_cache_update_done;
+  logic tree_cache_update_drop;
+
+  // Re-encryption sequencer
+  logic seq_ctrl_busy;
+  logic seq_ctrl_fault_valid;
+  fault_t seq_ctrl_fault;
+  logic trk_seq_ovf_valid;
+  page_addr_t trk_seq_ovf_page;
+  logic seq_trk_ovf_ready;
+  logic seq_trk_block_valid;
+  page_addr_t seq_trk_block_page;
+  logic trk_seq_page_busy;
+  logic seq_pad_valid;
+  pad_req_t seq_pad_req;
+  logic pad_seq_ready;
+  logic seq_mac_open_valid;
+  chk_slot_t seq_mac_open_slot;
+  logic mac_seq_open_ready;
+  logic seq_mac_mask_valid;
+  mac_chk_req_t seq_mac_mask;
+  logic mac_seq_mask_ready;
+  logic seq_mac_tag_valid;
+  chk_slot_t seq_mac_tag_slot;
+  tag_t seq_mac_tag;
+  logic mac_seq_tag_ready;
+  logic seq_mac_gen_valid;
+  mac_gen_beat_t seq_mac_gen_beat;
+  logic mac_seq_gen_ready;
+  logic mac_seq_gen_valid;
+  mac_gen_rsp_t mac_seq_gen_rsp;
+
   bm_reset_sync u_reset_sync (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -266,18 +339,14 @@ module bm_top
   assign src_ctrl_fault[FAULT_SRC_TRACKER] = trk_ctrl_fault;
   assign src_ctrl_fault_valid[FAULT_SRC_CACHE] = cache_ctrl_fault_valid;
   assign src_ctrl_fault[FAULT_SRC_CACHE] = cache_ctrl_fault;
-  assign src_ctrl_fault_valid[FAULT_SRC_TREE] = 1'b0;
-  assign src_ctrl_fault[FAULT_SRC_TREE] = '0;
-  assign src_ctrl_fault_valid[FAULT_SRC_REENC] = 1'b0;
-  assign src_ctrl_fault[FAULT_SRC_REENC] = '0;
+  assign src_ctrl_fault_valid[FAULT_SRC_TREE] = tree_ctrl_fault_valid;
+  assign src_ctrl_fault[FAULT_SRC_TREE] = tree_ctrl_fault;
+  assign src_ctrl_fault_valid[FAULT_SRC_REENC] = seq_ctrl_fault_valid;
+  assign src_ctrl_fault[FAULT_SRC_REENC] = seq_ctrl_fault;
 
-  // Byte counters count data-line checks as the MAC engine reports them. Every check of a read
-  // or of a partial write's old line that matches is a line decrypted from memory.
-  assign mac_result_data_slot = mac_trk_result_slot < chk_slot_t'(CHK_SLOT_REENC_BASE);
+  // Byte counters. Every tag comparison, re-encryption included, is a validated line. The
+  // tracker reports the lines it decrypted for a read or for a merge that it kept.
   assign src_ctrl_validated_lines = {1'b0, mac_trk_result_valid};
-  assign trk_ctrl_decrypted_lines = {
-    1'b0, mac_trk_result_valid && mac_trk_result_match && mac_result_data_slot
-  };
 
   // Busy inputs for idle detection
   assign unit_ctrl_busy[BUSY_SRC_TRACKER] = !trk_ctrl_idle;
@@ -286,11 +355,13 @@ module bm_top
   assign unit_ctrl_busy[BUSY_SRC_MAC] = mac_ctrl_busy;
   assign unit_ctrl_busy[BUSY_SRC_CACHE] = !cache_ctrl_idle;
   assign unit_ctrl_busy[BUSY_SRC_MEM] = !mem_ctrl_eng_idle;
-  assign unit_ctrl_busy[BUSY_SRC_TREE] = 1'b0;
-  assign unit_ctrl_busy[BUSY_SRC_REENC] = 1'b0;
+  assign unit_ctrl_busy[BUSY_SRC_TREE] = tree_ctrl_busy;
+  assign unit_ctrl_busy[BUSY_SRC_REENC] = seq_ctrl_busy;
 
-  // A mode change may finish only once the cache has drained its own write-backs as well.
-  assign eng_ctrl_idle = mem_ctrl_eng_idle && cache_ctrl_idle && !ctr_ctrl_busy;
+  // A mode change may finish only once the cache, the tree engine and the sequencer have drained
+  // their own traffic as well.
+  assign eng_ctrl_idle = mem_ctrl_eng_idle && cache_ctrl_idle && !ctr_ctrl_busy && !tree_ctrl_busy
+      && !seq_ctrl_busy;
 
   bm_req_tracker #(
       .NUM_READ_TRACKERS(NUM_READ_TRACKERS)
@@ -339,6 +410,13 @@ module bm_top
       .trk_ctrl_idle_o       (trk_ctrl_idle),
       .trk_ctrl_fault_valid_o(trk_ctrl_fault_valid),
       .trk_ctrl_fault_o      (trk_ctrl_fault),
+      .trk_ctrl_decrypted_lines_o(trk_ctrl_decrypted_lines),
+      .trk_seq_ovf_valid_o   (trk_seq_ovf_valid),
+      .trk_seq_ovf_page_o    (trk_seq_ovf_page),
+      .seq_trk_ovf_ready_i   (seq_trk_ovf_ready),
+      .seq_trk_block_valid_i (seq_trk_block_valid),
+      .seq_trk_block_page_i  (seq_trk_block_page),
+      .trk_seq_page_busy_o   (trk_seq_page_busy),
       .trk_ctr_valid_o       (trk_ctr_valid),
       .trk_ctr_req_o         (trk_ctr_req),
       .ctr_trk_ready_i       (ctr_trk_ready),
@@ -403,6 +481,20 @@ module bm_top
       .ctr_ctrl_busy_o      (ctr_ctrl_busy)
   );
 
+  bm_pad_share u_pad_share (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .trk_pad_valid_i(trk_pad_valid),
+      .trk_pad_req_i  (trk_pad_req),
+      .pad_trk_ready_o(pad_trk_ready),
+      .seq_pad_valid_i(seq_pad_valid),
+      .seq_pad_req_i  (seq_pad_req),
+      .pad_seq_ready_o(pad_seq_ready),
+      .req_pad_valid_o(pad_req_valid),
+      .req_pad_req_o  (pad_req),
+      .pad_req_ready_i(pad_req_ready)
+  );
+
   bm_pad_engine u_pad_engine (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
@@ -410,17 +502,76 @@ module bm_top
       .ctrl_pad_key_i      (ctrl_pad_key),
       .ctrl_pad_zeroize_i  (ctrl_zeroize),
       .pad_ctrl_key_ready_o(pad_ctrl_key_ready),
-      .req_pad_valid_i     (trk_pad_valid),
-      .req_pad_req_i       (trk_pad_req),
-      .pad_req_ready_o     (pad_trk_ready),
+      .req_pad_valid_i     (pad_req_valid),
+      .req_pad_req_i       (pad_req),
+      .pad_req_ready_o     (pad_req_ready),
       .pad_rsp_valid_o     (pad_rsp_valid),
       .pad_rsp_o           (pad_rsp),
       .pad_ctrl_busy_o     (pad_ctrl_busy)
   );
 
   // Ciphertext beats of protected line reads go straight from the downstream R channel into
-  // the multiplier, so the tag compare finishes one cycle after the last beat.
+  // the multiplier, so the tag compare finishes one cycle after the last beat. The sequencer's
+  // line reads arrive on the engine side of the memory port and are checked in its own slots.
+  // Both carry the m_axi R data and beat count and never share a cycle, so only the valid and the
+  // slot are muxed.
   assign mem_mac_rbeat_valid = mem_data_r_valid && !mem_data_r.pass;
+  assign mac_rbeat_valid = mem_mac_rbeat_valid || mem_eng_r_valid[ENG_SRC_REENC];
+  assign mac_rbeat_slot = mem_eng_r_valid[ENG_SRC_REENC]
+      ? chk_slot_t'(CHK_SLOT_REENC_BASE) + chk_slot_t'(mem_eng_r.index[1:0])
+      : mem_data_r.slot;
+
+  bm_mac_share u_mac_share (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_n),
+      .mac_ctrl_key_ready_i  (mac_ctrl_key_ready),
+      .trk_mac_gen_valid_i   (trk_mac_gen_valid),
+      .trk_mac_gen_beat_i    (trk_mac_gen_beat),
+      .mac_trk_gen_ready_o   (mac_trk_gen_ready),
+      .mac_trk_gen_valid_o   (mac_trk_gen_valid),
+      .mac_trk_gen_rsp_o     (mac_trk_gen_rsp),
+      .tree_mac_gen_valid_i  (tree_mac_gen_valid),
+      .tree_mac_gen_beat_i   (tree_mac_gen_beat),
+      .mac_tree_gen_ready_o  (mac_tree_gen_ready),
+      .mac_tree_gen_valid_o  (mac_tree_gen_valid),
+      .mac_tree_gen_rsp_o    (mac_tree_gen_rsp),
+      .seq_mac_gen_valid_i   (seq_mac_gen_valid),
+      .seq_mac_gen_beat_i    (seq_mac_gen_beat),
+      .mac_seq_gen_ready_o   (mac_seq_gen_ready),
+      .mac_seq_gen_valid_o   (mac_seq_gen_valid),
+      .mac_seq_gen_rsp_o     (mac_seq_gen_rsp),
+      .gen_mac_beat_valid_o  (mac_gen_beat_valid),
+      .gen_mac_beat_o        (mac_gen_beat),
+      .mac_gen_beat_ready_i  (mac_gen_beat_ready),
+      .mac_gen_valid_i       (mac_gen_valid),
+      .mac_gen_rsp_i         (mac_gen_rsp),
+      .trk_mac_open_valid_i  (trk_mac_open_valid),
+      .trk_mac_open_slot_i   (trk_mac_open_slot),
+      .trk_mac_mask_valid_i  (trk_mac_mask_valid),
+      .trk_mac_mask_i        (trk_mac_mask),
+      .mac_trk_mask_ready_o  (mac_trk_mask_ready),
+      .trk_mac_tag_valid_i   (trk_mac_tag_valid),
+      .trk_mac_tag_slot_i    (trk_mac_tag_slot),
+      .trk_mac_tag_i         (trk_mac_tag),
+      .seq_mac_open_valid_i  (seq_mac_open_valid),
+      .seq_mac_open_slot_i   (seq_mac_open_slot),
+      .mac_seq_open_ready_o  (mac_seq_open_ready),
+      .seq_mac_mask_valid_i  (seq_mac_mask_valid),
+      .seq_mac_mask_i        (seq_mac_mask),
+      .mac_seq_mask_ready_o  (mac_seq_mask_ready),
+      .seq_mac_tag_valid_i   (seq_mac_tag_valid),
+      .seq_mac_tag_slot_i    (seq_mac_tag_slot),
+      .seq_mac_tag_i         (seq_mac_tag),
+      .mac_seq_tag_ready_o   (mac_seq_tag_ready),
+      .chk_mac_open_valid_o  (chk_mac_open_valid),
+      .chk_mac_open_slot_o   (chk_mac_open_slot),
+      .chk_mac_mask_valid_o  (chk_mac_mask_valid),
+      .chk_mac_mask_o        (chk_mac_mask),
+      .mac_chk_mask_ready_i  (mac_chk_mask_ready),
+      .chk_mac_tag_valid_o   (chk_mac_tag_valid),
+      .chk_mac_tag_slot_o    (chk_mac_tag_slot),
+      .chk_mac_tag_o         (chk_mac_tag)
+  );
 
   bm_mac_engine u_mac_engine (
       .clk_i                 (clk_i),
@@ -429,35 +580,33 @@ module bm_top
       .ctrl_mac_key_i        (ctrl_mac_key),
       .ctrl_mac_zeroize_i    (ctrl_zeroize),
       .mac_ctrl_key_ready_o  (mac_ctrl_key_ready),
-      .chk_mac_open_valid_i  (trk_mac_open_valid),
-      .chk_mac_open_slot_i   (trk_mac_open_slot),
-      .chk_mac_mask_valid_i  (trk_mac_mask_valid),
-      .chk_mac_mask_i        (trk_mac_mask),
-      .mac_chk_mask_ready_o  (mac_trk_mask_ready),
-      .chk_mac_tag_valid_i   (trk_mac_tag_valid),
-      .chk_mac_tag_slot_i    (trk_mac_tag_slot),
-      .chk_mac_tag_i         (trk_mac_tag),
-      .mem_mac_rbeat_valid_i (mem_mac_rbeat_valid),
-      .mem_mac_rbeat_slot_i  (mem_data_r.slot),
+      .chk_mac_open_valid_i  (chk_mac_open_valid),
+      .chk_mac_open_slot_i   (chk_mac_open_slot),
+      .chk_mac_mask_valid_i  (chk_mac_mask_valid),
+      .chk_mac_mask_i        (chk_mac_mask),
+      .mac_chk_mask_ready_o  (mac_chk_mask_ready),
+      .chk_mac_tag_valid_i   (chk_mac_tag_valid),
+      .chk_mac_tag_slot_i    (chk_mac_tag_slot),
+      .chk_mac_tag_i         (chk_mac_tag),
+      .mem_mac_rbeat_valid_i (mac_rbeat_valid),
+      .mem_mac_rbeat_slot_i  (mac_rbeat_slot),
       .mem_mac_rbeat_index_i (mem_data_r.beat),
       .mem_mac_rbeat_data_i  (mem_data_r.data),
       .mac_chk_result_valid_o(mac_trk_result_valid),
       .mac_chk_result_slot_o (mac_trk_result_slot),
       .mac_chk_result_match_o(mac_trk_result_match),
-      .gen_mac_beat_valid_i  (trk_mac_gen_valid),
-      .gen_mac_beat_i        (trk_mac_gen_beat),
-      .mac_gen_beat_ready_o  (mac_trk_gen_ready),
-      .mac_gen_valid_o       (mac_trk_gen_valid),
-      .mac_gen_rsp_o         (mac_trk_gen_rsp),
+      .gen_mac_beat_valid_i  (mac_gen_beat_valid),
+      .gen_mac_beat_i        (mac_gen_beat),
+      .mac_gen_beat_ready_o  (mac_gen_beat_ready),
+      .mac_gen_valid_o       (mac_gen_valid),
+      .mac_gen_rsp_o         (mac_gen_rsp),
       .mac_mem_rready_hold_o (mac_mem_rready_hold),
       .mac_ctrl_busy_o       (mac_ctrl_busy)
   );
 
-  // Tree engine and sequencer clients
+  // The tree engine reaches the cache through its own ports, not a client queue
   assign cli_cache_req_valid[META_CLIENT_TREE] = 1'b0;
   assign cli_cache_req[META_CLIENT_TREE] = '0;
-  assign cli_cache_req_valid[META_CLIENT_REENC] = 1'b0;
-  assign cli_cache_req[META_CLIENT_REENC] = '0;
 
   bm_meta_cache #(
       .CACHE_KB(META_CACHE_KB)
@@ -483,20 +632,127 @@ module bm_top
       .mem_cache_b_valid_i     (mem_eng_b_valid[ENG_SRC_CACHE]),
       .mem_cache_b_i           (mem_eng_b),
       .ctrl_flush_i            (ctrl_flush),
+      .ctrl_fail_i             (ctrl_cfg.fail),
       .cache_ctrl_idle_o       (cache_ctrl_idle),
       .cache_ctrl_fault_valid_o(cache_ctrl_fault_valid),
-      .cache_ctrl_fault_o      (cache_ctrl_fault)
+      .cache_ctrl_fault_o      (cache_ctrl_fault),
+      .cache_tree_verify_valid_o(cache_tree_verify_valid),
+      .cache_tree_verify_line_o (cache_tree_verify_line),
+      .cache_tree_verify_mshr_o (cache_tree_verify_mshr),
+      .tree_cache_verify_ready_i(tree_cache_verify_ready),
+      .tree_cache_fill_valid_i  (tree_cache_fill_valid),
+      .tree_cache_fill_i        (tree_cache_fill),
+      .cache_tree_fill_ready_o  (cache_tree_fill_ready),
+      .cache_tree_update_valid_o(cache_tree_update_valid),
+      .cache_tree_update_line_o (cache_tree_update_line),
+      .cache_tree_update_urgent_o(cache_tree_update_urgent),
+      .tree_cache_update_ready_i(tree_cache_update_ready),
+      .cache_tree_line_valid_o  (cache_tree_line_valid),
+      .cache_tree_line_data_o   (cache_tree_line_data),
+      .tree_cache_update_done_i (tree_cache_update_done),
+      .tree_cache_update_drop_i (tree_cache_update_drop)
   );
 
-  // Tree engine and sequencer traffic
-  for (genvar source = ENG_SRC_TREE; source < NUM_ENG_SRCS; source++) begin : g_idle_source
-    assign eng_mem_ar_valid[source] = 1'b0;
-    assign eng_mem_ar[source] = '0;
-    assign eng_mem_aw_valid[source] = 1'b0;
-    assign eng_mem_aw[source] = '0;
-    assign eng_mem_w_valid[source] = 1'b0;
-    assign eng_mem_w[source] = '0;
-  end
+  bm_tree_engine u_tree_engine (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_n),
+      .cfg_i                    (ctrl_cfg),
+      .ctrl_flush_i             (ctrl_flush),
+      .ctrl_zeroize_i           (ctrl_zeroize),
+      .tree_ctrl_busy_o         (tree_ctrl_busy),
+      .tree_ctrl_fault_valid_o  (tree_ctrl_fault_valid),
+      .tree_ctrl_fault_o        (tree_ctrl_fault),
+      .tree_mac_gen_valid_o     (tree_mac_gen_valid),
+      .tree_mac_gen_beat_o      (tree_mac_gen_beat),
+      .mac_tree_gen_ready_i     (mac_tree_gen_ready),
+      .mac_tree_gen_valid_i     (mac_tree_gen_valid),
+      .mac_tree_gen_rsp_i       (mac_tree_gen_rsp),
+      .tree_mem_ar_valid_o      (eng_mem_ar_valid[ENG_SRC_TREE]),
+      .tree_mem_ar_o            (eng_mem_ar[ENG_SRC_TREE]),
+      .mem_tree_ar_ready_i      (mem_eng_ar_ready[ENG_SRC_TREE]),
+      .mem_tree_r_valid_i       (mem_eng_r_valid[ENG_SRC_TREE]),
+      .mem_tree_r_i             (mem_eng_r),
+      .tree_mem_aw_valid_o      (eng_mem_aw_valid[ENG_SRC_TREE]),
+      .tree_mem_aw_o            (eng_mem_aw[ENG_SRC_TREE]),
+      .mem_tree_aw_ready_i      (mem_eng_aw_ready[ENG_SRC_TREE]),
+      .tree_mem_w_valid_o       (eng_mem_w_valid[ENG_SRC_TREE]),
+      .tree_mem_w_o             (eng_mem_w[ENG_SRC_TREE]),
+      .mem_tree_w_ready_i       (mem_eng_w_ready[ENG_SRC_TREE]),
+      .mem_tree_b_valid_i       (mem_eng_b_valid[ENG_SRC_TREE]),
+      .mem_tree_b_i             (mem_eng_b),
+      .cache_tree_verify_valid_i(cache_tree_verify_valid),
+      .cache_tree_verify_line_i (cache_tree_verify_line),
+      .cache_tree_verify_mshr_i (cache_tree_verify_mshr),
+      .tree_cache_verify_ready_o(tree_cache_verify_ready),
+      .tree_cache_fill_valid_o  (tree_cache_fill_valid),
+      .tree_cache_fill_o        (tree_cache_fill),
+      .cache_tree_fill_ready_i  (cache_tree_fill_ready),
+      .cache_tree_update_valid_i(cache_tree_update_valid),
+      .cache_tree_update_line_i (cache_tree_update_line),
+      .cache_tree_update_urgent_i(cache_tree_update_urgent),
+      .tree_cache_update_ready_o(tree_cache_update_ready),
+      .cache_tree_line_valid_i  (cache_tree_line_valid),
+      .cache_tree_line_data_i   (cache_tree_line_data),
+      .tree_cache_update_done_o (tree_cache_update_done),
+      .tree_cache_update_drop_o (tree_cache_update_drop)
+  );
+
+  bm_reenc_seq u_reenc_seq (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_n),
+      .cfg_i                 (ctrl_cfg),
+      .ctrl_zeroize_i        (ctrl_zeroize),
+      .seq_ctrl_busy_o       (seq_ctrl_busy),
+      .seq_ctrl_fault_valid_o(seq_ctrl_fault_valid),
+      .seq_ctrl_fault_o      (seq_ctrl_fault),
+      .trk_seq_ovf_valid_i   (trk_seq_ovf_valid),
+      .trk_seq_ovf_page_i    (trk_seq_ovf_page),
+      .seq_trk_ovf_ready_o   (seq_trk_ovf_ready),
+      .trk_seq_page_busy_i   (trk_seq_page_busy),
+      .seq_trk_block_valid_o (seq_trk_block_valid),
+      .seq_trk_block_page_o  (seq_trk_block_page),
+      .seq_cache_req_valid_o (cli_cache_req_valid[META_CLIENT_REENC]),
+      .seq_cache_req_o       (cli_cache_req[META_CLIENT_REENC]),
+      .cache_seq_req_ready_i (cache_cli_req_ready[META_CLIENT_REENC]),
+      .cache_seq_rsp_valid_i (cache_cli_rsp_valid[META_CLIENT_REENC]),
+      .cache_seq_rsp_i       (cache_cli_rsp[META_CLIENT_REENC]),
+      .seq_pad_valid_o       (seq_pad_valid),
+      .seq_pad_req_o         (seq_pad_req),
+      .pad_seq_ready_i       (pad_seq_ready),
+      .pad_seq_valid_i       (pad_rsp_valid),
+      .pad_seq_rsp_i         (pad_rsp),
+      .seq_mac_open_valid_o  (seq_mac_open_valid),
+      .seq_mac_open_slot_o   (seq_mac_open_slot),
+      .mac_seq_open_ready_i  (mac_seq_open_ready),
+      .seq_mac_mask_valid_o  (seq_mac_mask_valid),
+      .seq_mac_mask_o        (seq_mac_mask),
+      .mac_seq_mask_ready_i  (mac_seq_mask_ready),
+      .seq_mac_tag_valid_o   (seq_mac_tag_valid),
+      .seq_mac_tag_slot_o    (seq_mac_tag_slot),
+      .seq_mac_tag_o         (seq_mac_tag),
+      .mac_seq_tag_ready_i   (mac_seq_tag_ready),
+      .mac_seq_result_valid_i(mac_trk_result_valid),
+      .mac_seq_result_slot_i (mac_trk_result_slot),
+      .mac_seq_result_match_i(mac_trk_result_match),
+      .seq_mac_gen_valid_o   (seq_mac_gen_valid),
+      .seq_mac_gen_beat_o    (seq_mac_gen_beat),
+      .mac_seq_gen_ready_i   (mac_seq_gen_ready),
+      .mac_seq_gen_valid_i   (mac_seq_gen_valid),
+      .mac_seq_gen_rsp_i     (mac_seq_gen_rsp),
+      .seq_mem_ar_valid_o    (eng_mem_ar_valid[ENG_SRC_REENC]),
+      .seq_mem_ar_o          (eng_mem_ar[ENG_SRC_REENC]),
+      .mem_seq_ar_ready_i    (mem_eng_ar_ready[ENG_SRC_REENC]),
+      .mem_seq_r_valid_i     (mem_eng_r_valid[ENG_SRC_REENC]),
+      .mem_seq_r_i           (mem_eng_r),
+      .seq_mem_aw_valid_o    (eng_mem_aw_valid[ENG_SRC_REENC]),
+      .seq_mem_aw_o          (eng_mem_aw[ENG_SRC_REENC]),
+      .mem_seq_aw_ready_i    (mem_eng_aw_ready[ENG_SRC_REENC]),
+      .seq_mem_w_valid_o     (eng_mem_w_valid[ENG_SRC_REENC]),
+      .seq_mem_w_o           (eng_mem_w[ENG_SRC_REENC]),
+      .mem_seq_w_ready_i     (mem_eng_w_ready[ENG_SRC_REENC]),
+      .mem_seq_b_valid_i     (mem_eng_b_valid[ENG_SRC_REENC]),
+      .mem_seq_b_i           (mem_eng_b)
+  );
 
   bm_mem_port #(
       .NUM_READ_TRACKERS(NUM_READ_TRACKERS)

@@ -26,6 +26,14 @@ dv/checkers/bm_req_tracker_checker.sv
 dv/checkers/bm_req_tracker_bind.sv
 dv/checkers/bm_trk_write_checker.sv
 dv/checkers/bm_trk_write_bind.sv
+dv/checkers/bm_pad_share_checker.sv
+dv/checkers/bm_pad_share_bind.sv
+dv/checkers/bm_mac_share_checker.sv
+dv/checkers/bm_mac_share_bind.sv
+dv/checkers/bm_tree_engine_checker.sv
+dv/checkers/bm_tree_engine_bind.sv
+dv/checkers/bm_reenc_seq_checker.sv
+dv/checkers/bm_reenc_seq_bind.sv
 dv/checkers/bm_top_checker.sv
 dv/checkers/bm_top_bind.sv
 dv/top/tb_top.sv
