@@ -394,9 +394,12 @@ module bm_reenc_seq
     end
   end
 
+  // A failed write of the new counter block is fatal. Lines already rewritten under the new major
+  // would otherwise be rewritten under the same counter by the next overflow of the page.
   always_ff @(posedge clk_gated) begin
     if (ctr_read_done || ctr_write_done) begin
-      page_fault_type_q <= (ctr_read_done && !ctr_err_q) ? FAULT_MAJOR_WRAP : FAULT_META_READ;
+      page_fault_type_q <= !ctr_read_done ? FAULT_META_WRITE
+          : (ctr_err_q ? FAULT_META_READ : FAULT_MAJOR_WRAP);
     end
   end
 
@@ -735,7 +738,7 @@ module bm_reenc_seq
       if (page_fault_want) begin
         fault_q.fault_type <= page_fault_type_q;
         fault_q.addr <= {page_q, PAGE_OFFSET_W'(0)};
-        fault_q.fatal <= (page_fault_type_q == FAULT_MAJOR_WRAP);
+        fault_q.fatal <= (page_fault_type_q != FAULT_META_READ);
       end else begin
         fault_q.fault_type <= slot_fault_type[fault_slot];
         fault_q.addr <= {line_addr_of(page_q, slot_line[fault_slot]), LINE_OFFSET_W'(0)};
