@@ -16,7 +16,7 @@ Overview
             +---v----------v----------v------------+--+
             |                 bm_ctrl                  |  registers, keys, modes
             +---+--------------------------------------+
-                | cfg, keys, accept, flush
+                | cfg, keys, accept, flush, faults
    AXI4   +-----v--------+   counters  +-------------+    +-------------+
    slave  |              |<----------->| bm_ctr_mgr  |<-->|             |
    ------>| bm_req_      |   pads      +-------------+    | bm_meta_    |
@@ -24,9 +24,13 @@ Overview
    <------| 32 R / 16 W  |             | engine      |    | 4-way       |
           |              |   tags      +-------------+    | 8 MSHRs     |
           |              |<----------->| bm_mac_     |<-->| evict buf   |
-          +---+----^-----+             | engine      |    +--+------^---+
-              |    |                   +------^------+       |      |
-          +---v----+--------------------------+--------------v------+--+
+          +---+----^--^--+             | engine      |    +--+--^---^---+
+              |    |  | page block     +--^-------^--+       |  |   |
+              |    |  |  +--------------+-+-+     |     +----v--+---+--+
+              |    |  +->| bm_reenc_seq    |      +-----| bm_tree_     |
+              |    |     | 4 line slots    |            | engine, root |
+              |    |     +--------^--------+            +------^-------+
+          +---v----+--------------+--------------------------+-+-----+
           |                       bm_mem_port                          |
           +--------------------------------+-----------------------------+
                                            v  AXI4 master to memory
@@ -82,6 +86,25 @@ blocking the downstream R channel behind a protected read that waits for a
 metadata fill, a pass-through read goes downstream only once every older read
 with its ID has finished upstream.
 
+Bursts on ``s_axi`` R are never interleaved, so an armed read can take its
+early start only if the stream is free in the cycle of its last beat. A read
+that became ready some other way, for example one whose counter arrived after
+its data, gives way while an armed line is arriving and its burst would not end
+before that line's last beat. Under load, though, armed lines can arrive with
+only one free cycle between them, and no four-beat burst fits in that gap. We
+therefore let a waiting read lose one free cycle at most. At the next one it
+goes first, even though the armed read whose last beat arrives meanwhile then
+loses its early start. That read is displaced. It goes ahead of the other
+waiting reads, in the cycle its tag result arrives if the stream is free then,
+or else at the next free cycle, and it does not give way to arriving lines.
+Starting in the result cycle lets its burst end just before the next armed
+line's last beat when lines come at one free cycle apart, so the disturbance
+dies out after a few lines. Any read whose data is in before its tag result
+may start in its result cycle as well, as long as its burst fits before an
+arriving armed line. When the stream is so busy that only overdue starts
+get in, they alternate between displaced reads and the other waiting reads,
+so neither group can keep the other out.
+
 A write collects its W beats and strobes in the write buffer. A full write
 increments its counter once its dependencies clear. A partial write first
 looks up the old counter, reads the old line into its own buffers (never
@@ -89,9 +112,30 @@ through a read tracker, so reads cannot starve it), checks it, decrypts only
 the beats it keeps, merges, and then increments. The four new pads give the
 ciphertext, which is hashed on the MAC engine's generation port. The new tag
 is written into the MAC line in the cache, and only then do AW and W go
-downstream. The upstream B carries the downstream response. A minor at 127
-answers SLVERR and changes nothing, because page re-encryption is not built
-yet.
+downstream. The upstream B carries the downstream response. The write takes
+its increment as done only when the counter manager answers it, so a cache
+error on the counter block ends the write with SLVERR before any pad is made
+under the new counter.
+
+A write whose increment answers overflow (minor at 127) asks the sequencer to
+re-encrypt its page and waits. While a page is blocked, every tracker on it
+that has not used the counter block is held: it sends no counter, tag, pad or
+merge request. A held read that already had its data read in flight lets the
+data arrive, drops it together with its counter, pads, mask and check, and
+starts again from its data read once the page is released. A partial write
+drops its merge and redoes it, because its old line must be checked and
+decrypted under the new major. The tracker reports to the sequencer, from
+registers, whether any user of the blocked page (a read holding its counter,
+or a write whose increment has been sent and did not overflow) is still
+running. Reads held on a blocked
+page keep their trackers, so with 8 read trackers a burst of reads to that
+page can stall reads to other pages until the release.
+
+The tracker also tells control how many lines it decrypted in a cycle (0, 1 or
+2). A read counts when its check matches and its data read had no error. A
+partial write counts only when the increment after its merge is answered,
+because a merge that a page block or an overflow drops is checked and decrypted
+again, and the line must be counted once.
 
 Responses with one ID leave in request order. The read side keeps, for each
 read, the slot of the previous read with its ID and lets a read start its
@@ -118,6 +162,27 @@ store and are replayed in order after the fill. A lookup that finds its line
 in the eviction buffer takes it back if its write has not been issued, and
 otherwise waits for the write's B, so a refill never reads stale memory and
 at most one write of a line is ever in flight.
+
+A counter block never comes straight from memory. Its miss register asks the
+tree engine for a verify walk instead of issuing a fill, and the engine sends
+the verified block (or an error) back as four fill beats, in cycles that carry
+no memory beat. A dirty counter block that is evicted waits in the eviction
+buffer until the tree engine has run its update walk, and only then is it
+written back. From the start of that walk until its B the entry is locked, so
+a lookup that finds it waits for the B instead of taking it back, and memory
+always receives the content that the tree now holds for it. If the walk fails
+or is aborted, the entry is dropped without a write-back. In the fail state no
+write-back starts, and every entry whose write-back has not started is
+dropped. Verify and update requests are taken round robin, because a miss
+register or entry that always lost to lower numbers waited for hundreds of
+thousands of cycles under heavy writes.
+
+The victim is chosen by the pseudo-LRU tree, except that a counter block is
+passed over while its set holds a usable MAC line. Evicting a dirty counter
+block costs an update walk and refetching it a verify walk, each several
+memory round trips, while a MAC line costs one plain write and one fill. With
+plain pseudo-LRU the sequential throughput test reached 43% of the port, and
+with this rule it reaches 88.5%.
 
 The counter manager prefetches ahead of sequential streams. A request whose
 MAC line follows the previous request's is a stream step, and each step
@@ -171,13 +236,33 @@ Write tags and node tags use the same multiplier. Read beats have priority,
 and when generation beats wait the engine holds RREADY low for one cycle, at
 most once in eight, to get a free multiplier cycle.
 
+Three units need tags: the tracker (write tags), the tree engine (node tags)
+and the sequencer (new data tags). ``bm_mac_share`` gives the generation port
+to one of them for the four beats of a line and takes them in turn line by
+line. The engine answers lines in the order it took them, so a six-entry
+queue of source numbers is enough to send every tag back to its owner. Six is
+the most lines the engine can hold at once. On the check side the tracker's
+open and stored tag go first, because the tracker has no ready on them, and
+mask requests alternate between the tracker and the sequencer.
+
+Zeroization clears every register that holds key material or checked data:
+the round keys, the hash powers and ``L H``, the AES pipeline stages of both
+engines, the multiplier, the accumulators, the queued generation beats, the
+mask cores and the 52 check slots. The check slots are cleared one cycle after
+the zeroize pulse, from the already cleared ``L H``, which keeps the clear off
+the slot data path. The tracker's read and pad buffers are RAMs and keep their
+contents until they are overwritten.
+
 Memory port
 -----------
 
 ``bm_mem_port`` owns the downstream AXI master. Its AR, AW and W outputs are
 registers. A tracker read goes straight into the AR register in the cycle
-after the upstream AR handshake, ahead of engine reads, which wait in a
-staging register and get a turn after at most three tracker reads in a row.
+after the upstream AR handshake. An engine read also goes straight in when
+the register is free and no tracker read wants it in that cycle, so a
+metadata fill leaves one cycle after the cache asks for it. Otherwise it
+waits in a staging register behind the tracker reads and gets a turn after
+at most three of them in a row.
 
 Upstream data traffic keeps its upstream ID downstream, so the memory keeps
 same-ID order for us. A per-ID linked list (``bm_id_queue``, a head and tail
@@ -193,9 +278,122 @@ Counter manager
 and writes of the page's counter block in the metadata cache. A lookup reads
 word 0 (the major) and the minor's word, one read when the minor sits in
 word 0. An increment also writes the word back with the minor plus one, and
-answers overflow without a change when the minor is 127. Several lookups are
-in flight at once. Increments to one counter block are serialized so that no
-update is lost and no lookup sees a stale minor. Its prefetching of sequential streams is described with the cache above.
+answers overflow without a change when the minor is 127. Up to eight
+requests are in flight at once, and the cache may answer their reads in any
+order. A lookup is normally answered in the cycle after its last word
+arrives. Its prefetching of sequential streams is described with the cache
+above.
+
+Increments to one counter block are serialized so that no update is lost and
+no lookup sees a stale minor. A request waits until every older increment of
+its block has handed its write to the cache, and only then issues its reads.
+The cache keeps the order of one client's requests to a line, so those reads
+see the new word. The increment itself is answered only once the cache has
+answered its write. When the cache answers one of its reads or its write with
+an error, the increment is answered with ``err`` and the tracker ends the
+write with SLVERR, so a minor that never reached the cache is never used for
+a pad.
+
+A read whose counter block misses in the cache waits longer than one with a
+counter hit, and part of that wait cannot be removed. The tag mask is
+computed from the major and minor, so the MAC engine can only start it once
+the counter is in, and the tag result follows about 15 cycles after the
+counter answer. The lookup also reaches the cache two cycles after the
+manager accepts it (the intake register, then the request register), because
+the block address needs an add and the hazard check needs that address. For
+example, when memory answers the data read after 80 cycles and the
+counter-block fill after 140, the counter cannot come in less than 60 cycles
+after the last data beat, and the first plaintext beat leaves about 20 cycles
+after the counter. A lookup whose minor lies outside word 0 needs two cache
+requests, and the cache shares its decision stage among its clients, so a
+burst of such lookups queues in the intake for a few cycles.
+
+Tree engine
+-----------
+
+``bm_tree_engine`` holds the root (8 entries of 64 bits in flops) and runs
+the walks. Each walk slot owns eight node buffers, one per tree level, in a
+small RAM. The buffer number (slot and level) is also the memory read index
+and the generation dest of the node, so responses find their buffer without a
+table.
+
+A verify walk reads the counter block and every node above it up to the root,
+all at once. Each node is hashed on the MAC engine's generation port (kind
+node, with its line address and level) as soon as its four beats are in, and
+the entry that the node holds for the walk's child is picked out on the way
+in. Once every tag is back, the walk checks from the top down, one level a
+cycle: the top node against its root entry, and each node below against the
+entry its parent holds for it. A zero entry means the child was never
+written, so the child and everything below it read as zero whatever memory
+holds. The counter block is then sent to the miss register, as zeros if its
+entry was zero. A mismatch answers every request waiting on the fill with an
+error and reports fault type 5 with the level and the node's address, and a
+read error does the same with type 3.
+
+An update walk starts from a dirty counter block that the eviction buffer
+streams over. It reads and checks the ancestors like a verify walk, then goes
+back up: it hashes the block, puts the new entry into the level-1 node,
+hashes that node and writes it back, and so on to the top, where the last tag
+goes into the root. The nodes are written from the walk's own buffers, so an
+update walk never needs an eviction entry. A mismatch or read error in an
+update walk is fault type 6 and a failed node write-back type 4, both fatal,
+because the dirty block can then be neither written nor dropped without
+reusing a seed.
+
+An update walk runs alone in slot 0. It waits until every slot is free, and
+no verify walk starts until its last node write has its B, so no walk ever
+reads a node while it is being changed or written. Verify walks go first
+unless the eviction buffer is more than half full.
+
+Zeroization, or the fail state, aborts the running walks: they stop hashing,
+wait for their reads, answer their miss registers with errors and report
+nothing. The root is cleared by the flush at the end of a mode change and by
+zeroization, so it is zero whenever protection starts.
+
+As built, tree nodes are never kept in the metadata cache. Every verify walk
+goes to the root (``D - 1`` node reads besides the counter block) and every
+update walk rewrites the whole path. The probe for the first cached ancestor,
+the insertion of verified nodes, the pin of that ancestor and the freeze of
+nodes under write-back are therefore not built, and the cases they guard
+against (a node changed after its write-back has left) cannot arise. The cost
+is a walk of ``D`` reads and hashes for every counter-block miss and every
+dirty counter-block eviction, which the victim rule above keeps rare for
+streams.
+
+Re-encryption sequencer
+-----------------------
+
+A write whose minor is already 127 cannot increment it, so the tracker asks
+``bm_reenc_seq`` to move the page to the next major. The sequencer takes one
+page at a time. Once it accepts a request it blocks the page, and the tracker
+holds every request to that page that has not yet used the counter block
+(a read that has its counter, or a write that has incremented it). Held reads
+drop what they have and start again after the release. The sequencer then
+waits until the tracker reports that no user of the page is left, so that no
+older request can still check or write under the old counter.
+
+It reads the counter block through its own client port of the metadata
+cache, keeps a copy, and works through the 64 lines with four line slots of
+its own (check slots 48 to 51). A slot reads the line, the stored tag from the
+MAC line and the old and new pads, and XORs ciphertext and both pads into one
+512-bit buffer in whatever order they arrive, so the new ciphertext builds up
+without the plaintext ever being formed. The old tag is checked in the MAC
+engine like a read's, and only a line that passes gets a new tag (written into
+the cached MAC line) and goes back to memory. A line that fails, or whose read
+errs, is left as it is and a fault is reported, so its later reads fail their
+check under the new counter. A line that was never written (major and minor
+both zero) is not read at all and is written as encrypted zeros. After the
+last B the new counter block (major + 1, all minors zero) is written word by
+word and the page is released. A major that would wrap is reported as a fatal
+fault before anything changes.
+
+Because the four slots belong to the sequencer, a page full of held writes
+can never starve it of trackers. It shares the pad engine (``bm_pad_share``,
+one request a cycle in turn with the tracker), the MAC engine
+(``bm_mac_share``) and the memory port. Its line reads come back on the
+engine side of the memory port, and ``bm_top`` steers those beats into the
+MAC engine's read-beat port under the sequencer's slot numbers. A page takes
+about 1,800 cycles against a memory with 20 to 60 cycles of latency.
 
 Control
 -------

@@ -30,8 +30,8 @@ First review
      - high
      - A node whose write-back has been issued is frozen. A walk that needs
        it waits for its B and then fetches it as an off-chip node.
-     - protocol model (rule 17); top-level test not written yet (tree engine
-       not built)
+     - protocol model (rule 17); cannot arise as built, because tree nodes
+       are not cached; ``tree_r1``
    * - R2
      - Eight dirty counter blocks fill the eviction buffer, and the oldest
        update walk needs an eviction entry to write its parent back. Nothing
@@ -39,13 +39,13 @@ First review
      - high
      - Update walks write ancestors from their own walk buffers, which are
        searched like the eviction buffer and released at their B.
-     - protocol model; top-level test not written yet (tree engine not built)
+     - protocol model; ``tree_r2``
    * - R3
      - Sixteen writes to a page whose minors are all 127 take every write
        tracker, and the sequencer has none left for its rewrites.
      - high
      - The sequencer has four line slots of its own.
-     - not written yet (sequencer not built)
+     - ``reenc_sixteen_writes``; sequencer unit testbench
    * - R4
      - With 8 read trackers, a partial write waits for a read tracker for
        its merge while eight reads of the same line hold them all and wait
@@ -67,14 +67,15 @@ First review
      - high
      - The sequencer waits only for requests that have used the counter
        block, and holds all others, older ones included.
-     - protocol model (rules 5 to 8); top-level test not written yet
+     - protocol model (rules 5 to 8); ``reenc_older_pending``,
+       ``reenc_second_overflow``
    * - R7
      - An update walk finds its parent tampered with FAIL_ON_TAMPER clear.
        Dropping the dirty line reuses a seed, and keeping it deadlocks.
      - high
      - A mismatch or read error in an update walk always enters the fail
        state.
-     - not written yet (tree engine not built)
+     - ``tree_r7``
    * - R8
      - Leaving protected mode while a dirty MAC line's write-back is in
        flight lets it overtake a later bypass write to the same address.
@@ -88,7 +89,8 @@ First review
      - high
      - Verify walks run concurrently, one per counter-block miss. The bound
        from the 8 MSHRs is reported, not targeted.
-     - not written yet (tree engine not built)
+     - ``random_region`` (reported, 1.5% of the
+       port with two walk slots)
    * - R10
      - With unique downstream IDs, memory returns two reads of one upstream
        ID out of order, and about 3% of reads exceed 6 cycles.
@@ -128,8 +130,7 @@ Second review
      - high
      - A held read drops what it has, discards data still in flight and
        reads the line again after the release.
-     - protocol model (rule 6); top-level test ``reenc_held_read_reissue``
-       not written yet (sequencer not built)
+     - protocol model (rule 6); ``reenc_held_read_reissue``
    * - 2
      - A younger write to a line starts at the older read's downstream R,
        while the read still waits for its MAC line. The write stores its new
@@ -145,7 +146,8 @@ Second review
      - high
      - A line that fails its check keeps its old ciphertext and tag, the
        fault is recorded and the page is released.
-     - protocol model (rule 10); ``reenc_tampered_line`` not written yet
+     - protocol model (rule 10); ``reenc_tampered_line``; sequencer unit
+       testbench
    * - 4
      - The same keys are loaded again after a zeroization, and every seed is
        reused because the root restarts at zero.
@@ -159,8 +161,9 @@ Second review
      - high
      - The first cached ancestor is pinned from the probe until its entry is
        updated, and the walk's eviction entry cannot be taken back.
-     - protocol model (rules 15, 16); ``walk_parent_pinned``,
-       ``walk_entry_locked`` not written yet
+     - protocol model (rules 15, 16); the entry lock is built and covered by
+       ``tree_r2`` and ``tree_walk_race``; no ancestor is cached, so there is
+       nothing to pin as built
    * - 6
      - The engine alone is reset while the memory controller holds half a
        write burst and an R burst, which then land on new transactions.
@@ -190,15 +193,15 @@ Protocol model
      - A partial write that has only read the counter is not committed. When
        its page is blocked it drops its merge and redoes it after the
        release.
-     - protocol model (rule 7); ``reenc_partial_overflow`` not written yet
+     - protocol model (rule 7); ``reenc_partial_overflow``,
+       ``reenc_partial_merge_held``
    * - M2
      - The sequencer's own fill of the counter block fails its verification,
        and the page stays blocked forever.
      - high
      - The fault is recorded, the re-encryption is abandoned and the page is
        released. The held requests get SLVERR from their own lookups.
-     - protocol model (rule 11); ``reenc_counter_block_tampered`` not
-       written yet
+     - protocol model (rule 11); ``reenc_counter_block_tampered``
    * - M3
      - In the plan's three-stage cache lookup, a miss in stage 2 writes a
        way while a second lookup reads the old tags, and both misses take the
@@ -224,3 +227,92 @@ Protocol model
        that cycle, and a take-back checks that the entry is unissued.
      - pipeline model (rule 22); ``r5``; cache unit testbench
 
+Review of the tree engine and re-encryption as built
+----------------------------------------------------
+
+The tree engine, the sequencer and the engine shares changed the plan (tree
+nodes are not cached, walks always reach the root, two walk slots, a victim
+rule that spares counter blocks), so they were reviewed again from the
+requirements and the documents alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - The counter block is evicted during a re-encryption, and the final
+       write of the new block misses and its verify walk fails. Releasing
+       the page with the old block in memory lets the next overflow rewrite
+       a line under the same (major, minor) again.
+     - high
+     - A failed write of the new counter block enters the fail state (fault
+       type 4).
+     - not tested yet
+   * - T2
+     - A write's increment is in the counter manager, not yet answered, when
+       the page is blocked. If it does not count as a use, the sequencer
+       copies a block with the new minor and the line fails its check.
+     - high
+     - A write counts as a user from the cycle it sends its increment,
+       unless the answer is overflow.
+     - tracker checker (busy covers every user); ``reenc_older_pending``,
+       ``reenc_random``
+   * - T3
+     - The fail state arrives while a line of the sequencer waits for its
+       new pads, which would then come from zeroed round keys and expose the
+       plaintext.
+     - high
+     - Zeroization clears every sequencer slot, so no pad, tag or line write
+       is made afterwards. A line write whose AW was already accepted
+       finishes with data made before the zeroization. The MAC share clears
+       its source queue whenever the engine has no key.
+     - sequencer unit testbench (zeroize in a W burst, reset mid-page);
+       ``reenc_reset``, ``reenc_major_wrap``; fail during a re-encryption
+       not tested at the top level
+   * - T4
+     - A lookup waits for the B of a locked eviction entry whose update walk
+       then fails, and the entry is dropped without a write.
+     - medium
+     - No fix needed. A lookup that meets a locked entry does not wait for
+       its B but sleeps until any entry frees, and a dropped entry frees, so
+       the lookup is decided again as a miss.
+     - ``tree_r7``
+   * - T5
+     - Uniform random traffic misses nearly every counter block. With walks
+       of ``D`` reads, two walk slots and update walks that run alone, reads
+       top out near 5.5% and writes near 1% of the port.
+     - medium
+     - Not fixed. Caching tree nodes (walks ending at the first cached
+       ancestor) and one walk slot per miss register are the fix.
+     - ``random_region`` (reported); known issue
+   * - T6
+     - Sequential reads over fresh pages also read ``D - 1`` nodes per
+       page, so the ceiling falls to 83% at depth 5 and 80% at depth 8.
+     - medium
+     - Not fixed, for the reason of T5. The ``throughput`` test runs at
+       depth 5 only.
+     - known issue
+   * - T7
+     - The specification said that held requests get SLVERR from a failed
+       counter-block fetch of the sequencer, and elsewhere that a later
+       lookup starts a new fetch.
+     - low
+     - The specification now gives the general rule in both places.
+     - ``reenc_counter_block_tampered``
+   * - T8
+     - Walk reads share the downstream AR register with data reads, so a
+       stalled node read can delay a counter-hit read by a cycle.
+     - low
+     - Not fixed. The target is measured with counter hits only.
+     - ``latency``
+   * - T9
+     - Reads held on a blocked page keep their trackers at every tracker
+       count, not only with 8 trackers.
+     - low
+     - The specification states the limit for every count.
+     - specification

@@ -344,7 +344,12 @@ EVENTS.FAIL is set and the keys are zeroized in that cycle. A mode change in
 progress ends without MODE_DONE or REFUSED. No new AR or AW is accepted (and
 STATUS.CHANGING reads 1) until the requests in flight have their responses
 and the metadata state is invalidated, then traffic is accepted again, with
-region accesses answered SLVERR. In the fail state writes to CTRL and to the
+region accesses answered SLVERR. A metadata or tree write-back that had
+already been handed to the memory port when the fail state began still goes
+out, so at most 15 engine writes (eight eviction-buffer entries and one
+update walk's seven nodes) reach the downstream port after the first fail
+cycle, and none once STATUS.CHANGING has cleared. No write-back starts in the
+fail state. In the fail state writes to CTRL and to the
 configuration registers answer PSLVERR, EVENTS and IRQ_ENABLE stay writable,
 and key offers are never acknowledged. If ``fail_i`` is still high after a
 reset, the fail state is entered again.
@@ -487,16 +492,22 @@ Same page under re-encryption
   is recorded. Later reads of that line fail their check under the new
   counter and get SLVERR. One page is re-encrypted at a time, and a write that
   overflows on another page while one is being re-encrypted is held until the
-  block is free.
+  block is free. Held requests keep their trackers, so while a page is
+  blocked, enough reads or writes to it can fill every tracker of their kind
+  and stall requests to other pages until the release.
 
   A request counts as having used the counter block once a read has obtained
-  its counter or a write has incremented it. A partial write that has only
+  its counter or a write has sent its increment, answered or not, unless the
+  increment answers overflow. A partial write that has only
   read the old counter for its merge has not, so when its page is blocked it
   drops its merge and redoes it after the release, under the new major. If
   the counter block itself fails its verification when the re-encryption
   fetches it, the fault is recorded, the re-encryption is abandoned and the
-  page is released. The held requests then look the counter up again and get
-  SLVERR from the same failure.
+  page is released. The held requests then look the counter up again, which
+  starts a new fetch, as for any failed fetch (see Errors). If the new counter
+  block cannot be written at the end (a metadata write answers an error), the
+  block enters the fail state with fault type 4, because lines already
+  rewritten under the new major must never be rewritten under it again.
 
 Same metadata line
   A metadata line is written back only if it was changed since it was
@@ -576,6 +587,13 @@ the old line gets any error response, gets SLVERR and changes nothing. The
 downstream code is passed upstream only for the request's own data read or
 data write.
 
+A failed metadata fetch or verify walk answers only the requests that were
+already waiting on that fetch when it failed. The line is not kept as failed,
+so a request that looks it up later, for example a write queued behind an
+increment to the same counter block, starts a new fetch and gets whatever
+that fetch gives. In both cases no counter is incremented for a request that
+gets SLVERR.
+
 After a protected write whose downstream write response is an error, a read
 of that line returns either that write's data or an error, until the line is
 written again with a full write.
@@ -601,4 +619,7 @@ Sequential reads reach at least 80% of the upstream port's peak of one beat
 per cycle.
 
 After 16 idle cycles no register outside the control unit is enabled, and at
-25% random load the AES stage enables are active at most 35% of cycles.
+25% random load the AES stage enables are active at most 35% of cycles. The
+random load is full-line reads and writes in equal mix at random addresses,
+offered at 25% of the upstream peak over a footprint whose metadata the
+default cache holds.
