@@ -23,17 +23,7 @@ cp -r "$root/rtl" "$work/rtl"
 ln -s "$root/dv" "$work/dv"
 
 # Replace the first match of the old text on the named line
-if ! OLD=$old NEW=$new LINE=$line python3 - "$work/$file" <<'PY'; then
-import os, sys
-path = sys.argv[1]
-lines = open(path).read().split("\n")
-index = int(os.environ["LINE"]) - 1
-old = os.environ["OLD"]
-if index >= len(lines) or old not in lines[index]:
-    sys.exit(1)
-lines[index] = lines[index].replace(old, os.environ["NEW"], 1)
-open(path, "w").write("\n".join(lines))
-PY
+if ! python3 "$root/scripts/mutant_apply.py" "$work/$file" "$line" "$old" "$new"; then
   echo "$id: line gone ($file:$line no longer holds the old text)"
   exit 3
 fi
