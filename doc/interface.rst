@@ -433,6 +433,11 @@ metadata read, 4 downstream error on a metadata write-back, 5 tree node
 mismatch in a verify walk, 6 mismatch or read error in an update walk, 7 major
 counter wrap, 9 ``fail_i``. LEVEL is the tree level of a tree fault and zero
 otherwise. ID and WRITE belong to the upstream request, where there is one.
+A fault raised for one data line (a tag mismatch, a data error, or an error
+on the line's MAC line during re-encryption) carries that line's address.
+Other metadata and tree faults carry the address of the metadata line that
+failed (the node that did not match its parent's entry, or the line whose read
+or write erred), and a major wrap carries the page's address.
 
 The byte counters are 48 bits wide. Reading the low word captures the high
 word, and the high word register returns the captured value, so software

@@ -737,7 +737,8 @@ module bm_reenc_seq
       fault_q.level <= '0;
       if (page_fault_want) begin
         fault_q.fault_type <= page_fault_type_q;
-        fault_q.addr <= {page_q, PAGE_OFFSET_W'(0)};
+        fault_q.addr <= (page_fault_type_q == FAULT_MAJOR_WRAP) ? {page_q, PAGE_OFFSET_W'(0)}
+            : {ctr_line_q, LINE_OFFSET_W'(0)};
         fault_q.fatal <= (page_fault_type_q != FAULT_META_READ);
       end else begin
         fault_q.fault_type <= slot_fault_type[fault_slot];

@@ -793,7 +793,7 @@ package reenc_seq_tb_pkg;
                 "%s: %0d counter-block word writes", pc.name, cache.ctr_writes));
 
       if (pc.ctr_err) begin
-        expected.push_back('{FAULT_META_READ, {pc.page, 12'b0}, 1'b0});
+        expected.push_back('{FAULT_META_READ, {counter_block_address(pc.page), 6'b0}, 1'b0});
       end else if (pc.major == '1) begin
         expected.push_back('{FAULT_MAJOR_WRAP, {pc.page, 12'b0}, 1'b1});
       end
