@@ -91,19 +91,24 @@ early start only if the stream is free in the cycle of its last beat. A read
 that became ready some other way, for example one whose counter arrived after
 its data, gives way while an armed line is arriving and its burst would not end
 before that line's last beat. Under load, though, armed lines can arrive with
-only one free cycle between them, and no four-beat burst fits in that gap. We
-therefore let a waiting read lose one free cycle at most. At the next one it
-goes first, even though the armed read whose last beat arrives meanwhile then
-loses its early start. That read is displaced. It goes ahead of the other
-waiting reads, in the cycle its tag result arrives if the stream is free then,
-or else at the next free cycle, and it does not give way to arriving lines.
-Starting in the result cycle lets its burst end just before the next armed
-line's last beat when lines come at one free cycle apart, so the disturbance
-dies out after a few lines. Any read whose data is in before its tag result
-may start in its result cycle as well, as long as its burst fits before an
-arriving armed line. When the stream is so busy that only overdue starts
-get in, they alternate between displaced reads and the other waiting reads,
-so neither group can keep the other out.
+only one free cycle between them, and no four-beat burst fits in that gap. A
+waiting read therefore goes first once it has lost 64 free cycles, even though
+the armed read whose last beat arrives meanwhile then loses its early start.
+That read is displaced. It goes ahead of the other waiting reads, in the cycle
+its tag result arrives if the stream is free then, or else at the next free
+cycle, and it does not give way to arriving lines. Any read whose data is in
+before its tag result may start in its result cycle in the same way, as long as
+its burst fits before an arriving armed line. When the stream is so busy that
+only overdue starts get in, they alternate between displaced reads and the
+other waiting reads, so neither group can keep the other out.
+
+The limit of 64 looks generous, but a counter hit has no cycle to spare, and
+every overdue start turns one hit into a late read. We tried a limit of one
+free cycle in the ``r12`` test on three seeds. It cut the 99th percentile of
+the wait of ready reads from 88 to 128 cycles down to under 40, and the 99th
+percentile of the reads with a metadata fetch by a quarter to a third, but the
+99th percentile of the counter hits rose from 6 to 14 cycles (14 to 18 on one
+seed).
 
 A write collects its W beats and strobes in the write buffer. A full write
 increments its counter once its dependencies clear. A partial write first

@@ -112,7 +112,9 @@ module bm_req_tracker
     input  logic                           seq_trk_ovf_ready_i,
     input  logic                           seq_trk_block_valid_i,
     input  page_addr_t                     seq_trk_block_page_i,
-    output logic                           trk_seq_page_busy_o
+    output logic                           trk_seq_page_busy_o,
+    // lines decrypted for an upstream read or a kept merge
+    output logic          [           1:0] trk_ctrl_decrypted_lines_o
 );
 
   localparam int unsigned SIDE_READ = 0;
@@ -166,6 +168,8 @@ module bm_req_tracker
   logic intake_load;
   logic rd_page_busy;
   logic wr_page_busy;
+  logic rd_decrypted;
+  logic wr_decrypted;
   logic [MAX_READ_TRACKERS-1:0] rd_discard;
   logic [NUM_WRITE_TRACKERS-1:0] wr_discard;
 
@@ -274,6 +278,7 @@ module bm_req_tracker
       .seq_trk_block_page_i(seq_trk_block_page_i),
       .rd_page_busy_o(rd_page_busy),
       .rd_discard_o(rd_discard),
+      .rd_decrypted_o(rd_decrypted),
       .rd_ctr_valid_o(ctr_valid[SIDE_READ]),
       .rd_ctr_req_o(ctr_req[SIDE_READ]),
       .rd_ctr_ready_i(ctr_ready[SIDE_READ]),
@@ -393,6 +398,7 @@ module bm_req_tracker
       .seq_trk_block_valid_i(seq_trk_block_valid_i),
       .seq_trk_block_page_i(seq_trk_block_page_i),
       .wr_page_busy_o(wr_page_busy),
+      .wr_decrypted_o(wr_decrypted),
       .wr_discard_o(wr_discard)
   );
 
@@ -409,6 +415,10 @@ module bm_req_tracker
   end
 
   assign trk_seq_page_busy_o = page_busy_q;
+
+  // Decrypted lines. A read counts at its matching check, a partial write when the increment
+  // after its merge is answered.
+  assign trk_ctrl_decrypted_lines_o = 2'(rd_decrypted) + 2'(wr_decrypted);
 
   // Counter manager, pad engine, tag masks and the cache take turns between the sides. A grant
   // that is not taken is held for the next cycle, because the arbiter alone would move to the

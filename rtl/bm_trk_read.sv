@@ -36,6 +36,7 @@ module bm_trk_read
     input  logic                                  seq_trk_block_valid_i,
     input  page_addr_t                            seq_trk_block_page_i,
     output logic                                  rd_page_busy_o,
+    output logic                                  rd_decrypted_o,
     output logic         [ MAX_READ_TRACKERS-1:0] rd_discard_o,
     // counter manager
     output logic                                  rd_ctr_valid_o,
@@ -170,6 +171,8 @@ module bm_trk_read
   logic [N-1:0] resp_ready;
   logic [N-1:0] stream_ready;
   logic [N-1:0] armed;
+  logic [N-1:0] late;
+  logic [N-1:0] spec_ready;
   logic [N-1:0] zero_data;
   axi_resp_e resp_code[N];
   logic [N-1:0] free_now;
@@ -364,6 +367,17 @@ module bm_trk_read
 
   assign rd_page_busy_o = |page_user;
 
+  // Lines decrypted for upstream. A held read never has its mask out, so no check of it
+  // completes until it starts over.
+
+  logic [N-1:0] decrypted;
+
+  for (genvar s = 0; s < N; s++) begin : g_decrypted
+    assign decrypted[s] = result_hit[s] && mask_issued_q[s] && valid_q[s] && !dn_err_q[s];
+  end
+
+  assign rd_decrypted_o = (decrypted != '0) && mac_rd_result_match_i;
+
   // Events
 
   for (genvar s = 0; s < N; s++) begin : g_events
@@ -411,10 +425,13 @@ module bm_trk_read
 
     assign stream_ready[s] = resp_ready[s] && !wait_pred_q[s] && !started_q[s];
 
-    // Ready for the speculative buffer read in the cycle its last beat arrives
-    assign armed[s] = valid_q[s] && is_protected[s] && !cfg_i.fail && !wait_pred_q[s]
+    // Ready for the speculative buffer read in the cycle its last beat arrives, or, once the
+    // data is in, in the cycle its tag result arrives
+    assign spec_ready[s] = valid_q[s] && is_protected[s] && !cfg_i.fail && !wait_pred_q[s]
         && !started_q[s] && ctr_done_q[s] && !ctr_err_q[s] && !zero_q[s] && tag_ok_q[s]
-        && mask_sent_q[s] && pads_quiet[s] && !dn_err_q[s] && !data_done_q[s];
+        && mask_sent_q[s] && pads_quiet[s] && !dn_err_q[s];
+    assign armed[s] = spec_ready[s] && !data_done_q[s];
+    assign late[s] = spec_ready[s] && data_done_q[s] && !result_done_q[s];
 
     always_comb begin
       zero_data[s] = 1'b1;
@@ -693,6 +710,7 @@ module bm_trk_read
       .rst_ni            (rst_ni),
       .ready_i           (stream_ready),
       .armed_i           (armed),
+      .late_i            (late),
       .zero_i            (zero_data),
       .resp_i            (resp_code),
       .result_done_i     (result_done_q),

@@ -3,8 +3,9 @@
 // register), and pass-through beats go straight from the memory port into the output register
 // in the gaps. A protected read whose last downstream beat arrives while it is armed reads its
 // first beat in that very cycle, before its tag result, and is dropped again if the result does
-// not follow in the next cycle. Other bursts give way while an armed line is arriving, so that
-// they do not hold the stream when its last beat comes.
+// not follow in the next cycle. Other bursts give way while an armed line is arriving, but only
+// for a bounded number of free cycles, and an armed read that lost its early start goes ahead of
+// them.
 module bm_trk_rresp
   import bm_pkg::*;
   import bm_trk_pkg::*;
@@ -16,6 +17,7 @@ module bm_trk_rresp
     // tracker view
     input  logic       [NUM_READ_TRACKERS-1:0] ready_i,
     input  logic       [NUM_READ_TRACKERS-1:0] armed_i,
+    input  logic       [NUM_READ_TRACKERS-1:0] late_i,
     input  logic       [NUM_READ_TRACKERS-1:0] zero_i,
     input  axi_resp_e                          resp_i            [NUM_READ_TRACKERS],
     input  logic       [NUM_READ_TRACKERS-1:0] result_done_i,
@@ -230,11 +232,19 @@ module bm_trk_rresp
 
   logic spec_slot_armed;
   logic spec_go;
+  logic late_go;
+  logic [INDEX_W-1:0] late_index;
+  logic late_fits;
+  logic displaced_valid;
+  logic [INDEX_W-1:0] displaced_index;
+  logic [N-1:0] displaced_grant;
+  logic displaced_go;
   logic normal_valid;
   logic [INDEX_W-1:0] normal_index;
   logic [N-1:0] normal_grant;
   logic normal_go;
   logic first_go;
+  logic first_spec;
   logic [INDEX_W-1:0] first_index;
   logic next_go;
   logic next_zero;
@@ -281,11 +291,18 @@ module bm_trk_rresp
   // Burst start
 
   logic path_free;
-  logic normal_overdue;
+  logic wait_valid;
+  logic wait_go;
+  logic wait_overdue;
+  logic wait_lost;
   logic normal_fits;
   logic normal_hold;
-  logic normal_lost;
   logic [LOST_COUNT_W-1:0] lost_count_q;
+  logic normal_turn_q;
+  logic overdue_normal;
+  logic [N-1:0] displaced_q;
+  logic [N-1:0] normal_req;
+  logic [N-1:0] displaced_req;
 
   assign path_free = !stream_active_q && !pass_active_q && s1_take && !pass_fire;
 
@@ -293,14 +310,57 @@ module bm_trk_rresp
   // buffer in that same cycle, so a burst that starts on beat 3 takes it from a bypass register.
   assign spec_go = path_free && mem_data_r_valid_i && !mem_data_r_i.pass && mem_data_r_i.last
       && (mem_data_r_i.resp == AXI_RESP_OKAY) && (mem_data_r_i.slot < CHK_SLOT_W'(N))
-      && spec_slot_armed && !normal_overdue;
+      && spec_slot_armed && !wait_overdue;
+
+  // An armed read that found the stream busy at its last beat is displaced. It goes ahead of the
+  // other waiting reads and does not give way to arriving lines, because it is a counter hit
+  // whose latency is already running.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      displaced_q <= '0;
+    end else begin
+      for (int s = 0; s < N; s++) begin
+        if (first_go && (first_index == INDEX_W'(s))) begin
+          displaced_q[s] <= 1'b0;
+        end else if ((line_beat && mem_data_r_i.last && spec_slot_armed && !spec_go
+                      && (mem_data_r_i.slot[INDEX_W-1:0] == INDEX_W'(s)))
+                     || (s1_cancel && (s1_slot_q[INDEX_W-1:0] == INDEX_W'(s)))) begin
+          displaced_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign displaced_req = ready_i & displaced_q;
+  assign normal_req = ready_i & ~displaced_q;
+
+  // Late start in the cycle the tag result arrives, one cycle before the read would show up as
+  // ready. This lets a displaced read end its burst in time for the next armed line at the usual
+  // spacing of one free cycle per line.
+  assign late_index = mac_result_slot_i[INDEX_W-1:0];
+  assign late_fits = len_i[late_index] < AXI_LEN_W'(beats_to_come);
+  assign late_go = path_free && mac_result_valid_i && (mac_result_slot_i < CHK_SLOT_W'(N))
+      && late_i[late_index] && !spec_go && !wait_overdue
+      && (displaced_q[late_index] || !arriving || late_fits);
+
+  bm_rr_arb #(
+      .NUM_REQS(N)
+  ) u_displaced_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (displaced_req),
+      .advance_i    (displaced_go),
+      .grant_o      (displaced_grant),
+      .grant_index_o(displaced_index),
+      .grant_valid_o(displaced_valid)
+  );
 
   bm_rr_arb #(
       .NUM_REQS(N)
   ) u_burst_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (ready_i),
+      .req_i        (normal_req),
       .advance_i    (normal_go),
       .grant_o      (normal_grant),
       .grant_index_o(normal_index),
@@ -311,25 +371,47 @@ module bm_trk_rresp
   // line is at least beats_to_come cycles away. We start a normal burst only if it ends before
   // that beat, so that the armed read still finds the stream free for its early start.
   assign normal_fits = len_i[normal_index] < AXI_LEN_W'(beats_to_come);
-  assign normal_hold = arriving && !normal_fits && !normal_overdue;
-  assign normal_go = path_free && normal_valid && !spec_go && !normal_hold;
+  assign normal_hold = arriving && !normal_fits;
 
-  // A train of armed lines can keep normal bursts out for as long as it lasts. Once normal
-  // bursts have lost LOST_LIMIT free cycles to early starts or holds, the next one goes first
-  // and one armed read falls back to the normal path.
-  assign normal_lost = path_free && normal_valid && !normal_go;
-  assign normal_overdue = normal_valid && (lost_count_q == LOST_COUNT_W'(LOST_LIMIT));
+  // A train of armed lines leaves about one free cycle per line, which no four-beat burst fits
+  // in, and a train with no gap leaves none. Once the waiting reads have lost LOST_LIMIT free
+  // cycles, one of them goes first. The limit is high on purpose, because every overdue start
+  // costs an armed read its early start, and a counter hit has no cycle to spare. Overdue starts
+  // alternate between displaced and normal reads, so that neither group keeps the other out.
+  assign wait_valid = displaced_valid || normal_valid;
+  assign wait_overdue = wait_valid && (lost_count_q == LOST_COUNT_W'(LOST_LIMIT));
+  assign overdue_normal = wait_overdue && normal_valid && (normal_turn_q || !displaced_valid);
+
+  assign displaced_go = path_free && displaced_valid && !overdue_normal && !spec_go && !late_go;
+  assign normal_go = path_free && normal_valid
+      && (overdue_normal || !displaced_valid && !spec_go && !late_go && !normal_hold);
+
+  assign wait_go = displaced_go || normal_go;
+  assign wait_lost = path_free && wait_valid && !wait_go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lost_count_q <= '0;
-    end else if (normal_go || normal_lost) begin
-      lost_count_q <= normal_go ? '0 : lost_count_q + 1'b1;
+      lost_count_q  <= '0;
+      normal_turn_q <= 1'b0;
+    end else begin
+      if (wait_go || wait_lost) begin
+        lost_count_q <= wait_go ? '0 : lost_count_q + 1'b1;
+      end
+      if (path_free && wait_overdue) begin
+        normal_turn_q <= !overdue_normal;
+      end
     end
   end
 
-  assign first_go = spec_go || normal_go;
-  assign first_index = spec_go ? mem_data_r_i.slot[INDEX_W-1:0] : normal_index;
+  assign first_go   = spec_go || late_go || displaced_go || normal_go;
+  assign first_spec = spec_go || late_go;
+
+  always_comb begin
+    if (spec_go) first_index = mem_data_r_i.slot[INDEX_W-1:0];
+    else if (late_go) first_index = late_index;
+    else if (displaced_go) first_index = displaced_index;
+    else first_index = normal_index;
+  end
 
   // A spec burst continues only once its first beat has its result
   assign next_go = stream_active_q && s1_take
@@ -345,8 +427,8 @@ module bm_trk_rresp
       issue_slot = READ_SLOT_W'(first_index);
       issue_id   = id_i[first_index];
       issue_beat = offset_i[first_index][LINE_OFFSET_W-1-:BEAT_W];
-      issue_zero = spec_go ? 1'b0 : zero_i[first_index];
-      issue_resp = spec_go ? AXI_RESP_OKAY : resp_i[first_index];
+      issue_zero = first_spec ? 1'b0 : zero_i[first_index];
+      issue_resp = first_spec ? AXI_RESP_OKAY : resp_i[first_index];
       issue_last = len_i[first_index] == '0;
     end else begin
       issue_slot = stream_slot_q;
@@ -366,8 +448,8 @@ module bm_trk_rresp
       stream_active_q <= 1'b0;
       stream_spec_q   <= 1'b0;
     end else if (first_go) begin
-      stream_active_q <= spec_go || (len_i[first_index] != '0);
-      stream_spec_q   <= spec_go;
+      stream_active_q <= first_spec || (len_i[first_index] != '0);
+      stream_spec_q   <= first_spec;
     end else if (stream_active_q) begin
       if (s1_cancel && stream_spec_q) begin
         stream_active_q <= 1'b0;
@@ -430,7 +512,7 @@ module bm_trk_rresp
       s1_zero_q <= issue_zero;
       s1_resp_q <= issue_resp;
       s1_last_q <= issue_last;
-      s1_spec_q <= spec_go;
+      s1_spec_q <= first_spec;
       s1_bypass_q <= spec_go && (issue_beat == LAST_BEAT);
     end
   end
@@ -444,7 +526,7 @@ module bm_trk_rresp
   // Pass-through beats take the output when no buffered burst runs or waits
 
   assign pass_rready_o = out_in_ready
-      && (pass_active_q || !stream_active_q && !s1_valid_q && !normal_valid);
+      && (pass_active_q || !stream_active_q && !s1_valid_q && !wait_valid);
   assign pass_fire = mem_data_r_valid_i && mem_data_r_i.pass;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -486,7 +568,7 @@ module bm_trk_rresp
     end else if (s1_commit && s1_spec_q && s1_last_q) begin
       done_valid_o = 1'b1;
       done_slot_o  = s1_slot_q;
-    end else if (issue && issue_last && !(first_go && spec_go)) begin
+    end else if (issue && issue_last && !(first_go && first_spec)) begin
       done_valid_o = 1'b1;
     end
   end
@@ -495,6 +577,6 @@ module bm_trk_rresp
       && !skid_valid_q;
 
   logic unused_rresp;
-  assign unused_rresp = ^{normal_grant, pad_rsp_i.dest.old_ctr};
+  assign unused_rresp = ^{normal_grant, displaced_grant, pad_rsp_i.dest.old_ctr};
 
 endmodule

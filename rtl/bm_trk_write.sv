@@ -93,6 +93,7 @@ module bm_trk_write
     input  logic                                   seq_trk_block_valid_i,
     input  page_addr_t                             seq_trk_block_page_i,
     output logic                                   wr_page_busy_o,
+    output logic                                   wr_decrypted_o,
     output logic          [NUM_WRITE_TRACKERS-1:0] wr_discard_o
 );
 
@@ -205,6 +206,7 @@ module bm_trk_write
   logic [SLOTS-1:0] aw_take;
   logic [SLOTS-1:0] b_take;
   logic [SLOTS-1:0] in_incr;
+  logic [SLOTS-1:0] merge_kept;
   logic [SLOTS-1:0] in_ovf;
   logic [SLOTS-1:0] in_old;
   logic [SLOTS-1:0] in_tag;
@@ -321,6 +323,11 @@ module bm_trk_write
         && (state_q[s] != SLOT_FREE) && (state_q[s] != SLOT_RESP);
     assign page_user[s] = page_blocked[s] && protected_kind && user_state;
     assign merged = (row_full[s] != ALL_BEATS);
+
+    // A merge counts as decrypted only once its increment is answered, since a merge dropped by
+    // an overflow or a page block is done again
+    assign merge_kept[s] = in_incr[s] && ctr_hit[s] && merged && !zero_q[s]
+        && !ctr_wr_rsp_i.err && !ctr_wr_rsp_i.overflow;
     assign in_ovf[s] = (state_q[s] == SLOT_OVF);
     assign ovf_want[s] = in_ovf[s] && !page_blocked[s] && !fail;
     assign wr_discard_o[s] = (state_q[s] == SLOT_DROP) || ((state_q[s] == SLOT_OLD) && held[s]);
@@ -713,6 +720,7 @@ module bm_trk_write
 
   assign wr_done_o = done_q;
   assign wr_page_busy_o = |page_user;
+  assign wr_decrypted_o = merge_kept != '0;
 
   // Re-encryption requests. One page is offered at a time and stays on offer until taken. The
   // register is not refilled in the cycle it is taken, so the next pick already sees the block

@@ -5,7 +5,8 @@ module bm_req_tracker_checker
 #(
     parameter int unsigned NUM_READ_TRACKERS = 32,
     parameter int unsigned AGE_LIMIT = 100000,
-    parameter int unsigned LOST_BOUND = 128
+    parameter int unsigned LOST_BOUND = 128,
+    parameter int unsigned DISPLACED_BOUND = 512
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -321,31 +322,63 @@ module bm_req_tracker_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni) write_age[w] < AGE_LIMIT);
   end
 
-  // Normal bursts overtaken
+  // Waiting bursts overtaken
 
   // Early starts of armed reads and the hold for arriving armed lines may take a free R path
-  // from a waiting normal burst, but only a bounded number of times in a row. The R channel
-  // signals are reached by upward reference because the bind list does not carry them.
-  int unsigned normal_lost;
-  logic normal_waits;
-  logic normal_started;
+  // from a waiting burst, but only a bounded number of times in a row. The R channel signals are
+  // reached by upward reference because the bind list does not carry them.
+  int unsigned wait_lost;
+  logic burst_waits;
+  logic burst_started;
 
-  assign normal_waits   = u_read.u_rresp.path_free && u_read.u_rresp.normal_valid;
-  assign normal_started = u_read.u_rresp.normal_go;
+  assign burst_waits = u_read.u_rresp.path_free
+      && (u_read.u_rresp.normal_valid || u_read.u_rresp.displaced_valid);
+  assign burst_started = u_read.u_rresp.normal_go || u_read.u_rresp.displaced_go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      normal_lost <= 0;
-    end else if (normal_started) begin
-      normal_lost <= 0;
-    end else if (normal_waits) begin
-      normal_lost <= normal_lost + 1;
+      wait_lost <= 0;
+    end else if (burst_started) begin
+      wait_lost <= 0;
+    end else if (burst_waits) begin
+      wait_lost <= wait_lost + 1;
     end
   end
 
-  normal_burst_not_starved :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) normal_lost < LOST_BOUND)
-  else $error("normal burst lost %0d free cycles in a row", normal_lost);
+  waiting_burst_not_starved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_lost < LOST_BOUND)
+  else $error("waiting burst lost %0d free cycles in a row", wait_lost);
+
+  // A displaced read is a counter hit that missed its early start. A normal burst goes ahead of
+  // it only on an overdue start, and every displaced read starts within a bounded number of free
+  // cycles.
+  displaced_before_normal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_read.u_rresp.displaced_valid && u_read.u_rresp.normal_go |-> u_read.u_rresp.wait_overdue);
+
+  int unsigned displaced_lost[N];
+
+  for (genvar s = 0; s < N; s++) begin : g_displaced
+    logic waits;
+    logic starts;
+
+    assign waits = u_read.u_rresp.displaced_req[s] && u_read.u_rresp.path_free;
+    assign starts = u_read.u_rresp.first_go && (u_read.u_rresp.first_index == s);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        displaced_lost[s] <= 0;
+      end else if (starts || !u_read.u_rresp.displaced_req[s]) begin
+        displaced_lost[s] <= 0;
+      end else if (waits) begin
+        displaced_lost[s] <= displaced_lost[s] + 1;
+      end
+    end
+
+    displaced_not_starved :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) displaced_lost[s] < DISPLACED_BOUND)
+    else $error("displaced read %0d lost %0d free cycles", s, displaced_lost[s]);
+  end
 
   // Page re-encryption
 
