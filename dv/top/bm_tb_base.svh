@@ -44,6 +44,8 @@ localparam bit [11:0] REG_REGION_BASE_HI = 12'h024;
 localparam bit [11:0] REG_REGION_SIZE = 12'h028;
 localparam bit [11:0] REG_META_BASE_LO = 12'h030;
 localparam bit [11:0] REG_META_BASE_HI = 12'h034;
+localparam bit [11:0] REG_FAULT_ADDR_LO = 12'h040;
+localparam bit [11:0] REG_FAULT_ADDR_HI = 12'h044;
 localparam bit [11:0] REG_FAULT_INFO = 12'h048;
 localparam bit [31:0] ID_VALUE = 32'h424D_0100;
 
@@ -318,6 +320,8 @@ class bm_tb_req;
   bit relaxed;
   bit error_ok;
   bit must_error;
+  bit may_error;
+  bit [1:0] resp;
   bit [1:0] inject_resp;
   bit dn_matched;
   bit dn_written;
@@ -327,6 +331,7 @@ class bm_tb_req;
   bit dn_error;
   bit merge_error;
   bit overflow;
+  bit late_fail;
 
   function string describe();
     return $sformatf(
@@ -406,6 +411,55 @@ class bm_tb_cfg;
 
   function longint unsigned page_of(line_t line);
     return offset_lines(line) >> 6;
+  endfunction
+
+  function longint unsigned pages();
+    return region_bytes() >> 12;
+  endfunction
+
+  // Region placement for a size; 64 MiB keeps the default addresses
+  function void set_size(int unsigned log2);
+    region_log2 = log2;
+    if (log2 == 26) return;
+    region_base = log2 >= 31 ? 40'd1 << log2 : 40'h00_8000_0000;
+    meta_base   = region_base + 40'(region_bytes());
+  endfunction
+
+  function line_t page_line(longint unsigned page, int unsigned j = 0);
+    return line_of(region_base) + 34'(page * 64 + 64'(j));
+  endfunction
+
+  // Line of the tree path of a page, level 0 being its counter block
+  function line_t path_line(int level, longint unsigned page);
+    if (level == 0) return line_of(meta_base + 40'(region_bytes() / 8)) + 34'(page);
+    return tree_line(level, page >> (3 * level));
+  endfunction
+
+  function longint unsigned level_nodes(int level);
+    return region_bytes() >> (12 + 3 * level);
+  endfunction
+
+  // Tree level and node index of a metadata line: 0 for a counter block, -1 for a MAC line,
+  // -2 outside the metadata
+  function int level_of(line_t line, output longint unsigned node);
+    node = 0;
+    if (is_mac_line(line)) return -1;
+    if (is_ctr_line(line)) begin
+      node = 64'(line - path_line(0, 0));
+      return 0;
+    end
+    for (int level = 1; level < depth(); level++)
+    if (line >= tree_line(level, 0) && line < tree_line(level, level_nodes(level))) begin
+      node = 64'(line - tree_line(level, 0));
+      return level;
+    end
+    return -2;
+  endfunction
+
+  // Child c of node n on level k, a counter block when k is 1
+  function line_t child_line(int level, longint unsigned node, int child);
+    if (level == 1) return path_line(0, 8 * node + 64'(child));
+    return tree_line(level - 1, 8 * node + 64'(child));
   endfunction
 
   // Data line of slot j of a MAC line, or line j of a counter block's page

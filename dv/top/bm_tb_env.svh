@@ -30,6 +30,7 @@ class bm_tb_env;
     mem = new(dn);
     sb = new(cfg, mem);
     mem.sb = sb;
+    mem.cfg = cfg;
     apb = new(apb_vif);
     keys = new(key_vif);
   endfunction
@@ -153,11 +154,13 @@ class bm_tb_env;
   endfunction
 
   function void summary();
-    int unsigned total = sb.errors + mem.errors + apb.errors + checks_failed;
+    int unsigned total;
+    sb.check_entries(mem.idle());
+    total = sb.errors + mem.errors + apb.errors + checks_failed;
     $display(
-        "summary: %0d reads, %0d writes, %0d error responses, %0d data beats, %0d seeds, %0d tags, %0d counter blocks checked",
+        "summary: %0d reads, %0d writes, %0d error responses, %0d data beats, %0d seeds, %0d tags, %0d counter blocks, %0d tree entries checked",
         sb.reads_done, sb.writes_done, sb.error_responses, sb.data_checks, sb.seed_checks,
-        sb.tag_checks, sb.ctr_checks);
+        sb.tag_checks, sb.ctr_checks, sb.entry_checks);
     $display("summary: %0d memory reads, %0d memory writes, %0d cycles", mem.reads_total,
              mem.writes_total, cycle);
     if (sb.errors == 0) $display("PASS scoreboard");
@@ -193,6 +196,18 @@ class bm_tb_env;
   task wait_memory_quiet(int unsigned limit = 100_000);
     int unsigned waited = 0;
     while (!mem.idle() && waited++ < limit) @(posedge up.clk);
+    #1;
+  endtask
+
+  // Memory idle for a stretch, because the engine can pause between the writes of one walk
+  task wait_engine_quiet(int unsigned stretch = 500, int unsigned limit = 200_000);
+    int unsigned quiet = 0;
+    int unsigned waited = 0;
+    while (quiet < stretch && waited < limit) begin
+      @(posedge up.clk);
+      quiet = mem.idle() ? quiet + 1 : 0;
+      waited++;
+    end
     #1;
   endtask
 

@@ -34,6 +34,7 @@ class bm_tb_mem_write;
   bit lock;
   longint accepted;
   longint ready_at;
+  longint done = -1;
   bit [127:0] data[$];
   bit [15:0] strb[$];
   bm_tb_req owner;
@@ -42,6 +43,7 @@ endclass
 class bm_tb_memory;
   virtual bm_tb_axi_if vif;
   bm_tb_scoreboard sb;
+  bm_tb_cfg cfg;
 
   line_data_t store[line_t];
   line_data_t history[line_t][$];
@@ -67,6 +69,9 @@ class bm_tb_memory;
   bit [15:0] early_strb[$];
   bit early_last[$];
   bm_tb_mem_read engine_reads[$];
+  bm_tb_mem_write engine_writes[$];
+  int unsigned level_reads[int];
+  int unsigned level_writes[int];
 
   bit eng_rd_busy[bit [7:0]];
   bit eng_wr_busy[bit [7:0]];
@@ -88,8 +93,24 @@ class bm_tb_memory;
   int unsigned engine_writes_total;
   int unsigned errors;
 
+  // Engine traffic of one metadata line and of its parent is printed with +TRACE_LINE=<hex>
+  line_t trace_line;
+  bit tracing;
+
   function new(virtual bm_tb_axi_if bus);
     vif = bus;
+    tracing = $value$plusargs("TRACE_LINE=%h", trace_line);
+  endfunction
+
+  function void trace(string what, line_t line, line_data_t data = '0);
+    longint unsigned node;
+    int level;
+    bit parent;
+    if (!tracing || cfg == null) return;
+    level  = cfg.level_of(trace_line, node);
+    parent = level >= 0 && level + 1 < int'(cfg.depth());
+    if (parent) parent = line == cfg.path_line(level + 1, node << (3 * level));
+    if (line == trace_line || parent) $display("[mem %0d] %s %h %h", cycle, what, line, data);
   endfunction
 
   function void fail(string msg);
@@ -126,6 +147,38 @@ class bm_tb_memory;
     for (int k = first; k < first + count; k++) d[8*k+:8] = old[8*k+:8];
     store[line] = d;
     return 1;
+  endfunction
+
+  // Engine traffic per tree level, counter blocks on level 0
+  function void count_level(ref int unsigned counts[int], input line_t line);
+    longint unsigned node;
+    int level;
+    if (cfg == null) return;
+    level = cfg.level_of(line, node);
+    if (level >= 0) counts[level] = counts.exists(level) ? counts[level] + 1 : 1;
+  endfunction
+
+  // Tamper commands on the tree path of a page, level 0 being its counter block
+
+  // Old content of a metadata line, whole, when there is one that differs from memory
+  function bit replay_node(int level, longint unsigned page, int unsigned age = 1);
+    line_t line = cfg.path_line(level, page);
+    if (!history.exists(line) || history[line].size() < age) return 0;
+    if (history[line][history[line].size()-age] == peek(line)) return 0;
+    return replay(line, age);
+  endfunction
+
+  function void flip_node(int level, longint unsigned page, bit [8:0] bit_index);
+    flip(cfg.path_line(level, page), bit_index);
+  endfunction
+
+  // Copy of the node of another page at the same level
+  function void splice_node(int level, longint unsigned page, longint unsigned source_page);
+    splice(cfg.path_line(level, page), cfg.path_line(level, source_page));
+  endfunction
+
+  function void splice_meta(line_t target, line_t source);
+    splice(target, source);
   endfunction
 
   function void reset();
@@ -212,9 +265,11 @@ class bm_tb_memory;
         fail($sformatf(
              "engine read of line %h while its engine write is outstanding", line_of(r.addr)));
       eng_rd_busy[r.id] = 1;
+      trace("engine read", line_of(r.addr));
       fills[line_of(r.addr)] = fills.exists(line_of(r.addr)) ? fills[line_of(r.addr)] + 1 : 1;
       engine_reads.push_back(r);
-      if (engine_reads.size() > 512) void'(engine_reads.pop_front());
+      if (engine_reads.size() > 4096) void'(engine_reads.pop_front());
+      count_level(level_reads, line_of(r.addr));
     end
     reads_total++;
     reads.push_back(r);
@@ -240,7 +295,11 @@ class bm_tb_memory;
       if (meta_wr_out.exists(line_of(w.addr)) && meta_wr_out[line_of(w.addr)] > 0)
         fail($sformatf("second engine write to line %h while one is outstanding", line_of(w.addr)));
       meta_wr_out[line_of(w.addr)]++;
+      trace("engine write", line_of(w.addr));
       engine_writes_total++;
+      engine_writes.push_back(w);
+      if (engine_writes.size() > 4096) void'(engine_writes.pop_front());
+      count_level(level_writes, line_of(w.addr));
     end
     aw_q.push_back(w);
     // Beats that came ahead of their AW
@@ -308,7 +367,9 @@ class bm_tb_memory;
       eng_wr_busy.delete(b_cur.id);
       if (meta_wr_out.exists(line) && meta_wr_out[line] > 0) meta_wr_out[line]--;
       writebacks[line] = writebacks.exists(line) ? writebacks[line] + 1 : 1;
+      trace("engine write done", line, peek(line));
       writeback_cycle[line] = cycle;
+      b_cur.done = cycle;
     end
     if (sb != null) sb.dn_write_done(b_cur);
     b_cur = null;
@@ -414,5 +475,19 @@ class bm_tb_memory;
 
   function bit engine_busy();
     return eng_rd_busy.size() > 0 || eng_wr_busy.size() > 0;
+  endfunction
+
+  // re-encryption support
+
+  // Reads of a line that have not started wait this many cycles from now, or start at once
+  // with zero
+  function int unsigned hold_reads(line_t line, int unsigned cycles);
+    int unsigned held = 0;
+    foreach (reads[i])
+    if (!reads[i].started && line_of(reads[i].addr) == line) begin
+      reads[i].ready_at = cycle + longint'(cycles);
+      held++;
+    end
+    return held;
   endfunction
 endclass

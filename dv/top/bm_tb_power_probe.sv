@@ -12,6 +12,9 @@ module bm_tb_power_probe #(
     input logic                  mem_clock_enable_i,
     input logic                  ctr_clock_enable_i,
     input logic                  cache_clock_enable_i,
+    input logic                  mac_share_clock_enable_i,
+    input logic                  tree_clock_enable_i,
+    input logic                  seq_clock_enable_i,
     // AES stage enables
     input logic [PAD_STAGES-1:0] pad_stage_enable_i,
     input logic [MASK_CORES-1:0] mask_core_enable_i
@@ -29,6 +32,9 @@ module bm_tb_power_probe #(
     bm_tb_power_pkg::watch("u_mem_port clock gate");
     bm_tb_power_pkg::watch("u_ctr_mgr clock gate");
     bm_tb_power_pkg::watch("u_meta_cache clock gate");
+    bm_tb_power_pkg::watch("u_mac_share clock gate");
+    bm_tb_power_pkg::watch("u_tree_engine clock gate");
+    bm_tb_power_pkg::watch("u_reenc_seq clock gate");
   end
 
   // Inputs settle half a cycle before the edge that takes them, and an unknown enable counts
@@ -40,6 +46,9 @@ module bm_tb_power_probe #(
       if (mem_clock_enable_i !== 1'b0) bm_tb_power_pkg::enabled("u_mem_port clock gate");
       if (ctr_clock_enable_i !== 1'b0) bm_tb_power_pkg::enabled("u_ctr_mgr clock gate");
       if (cache_clock_enable_i !== 1'b0) bm_tb_power_pkg::enabled("u_meta_cache clock gate");
+      if (mac_share_clock_enable_i !== 1'b0) bm_tb_power_pkg::enabled("u_mac_share clock gate");
+      if (tree_clock_enable_i !== 1'b0) bm_tb_power_pkg::enabled("u_tree_engine clock gate");
+      if (seq_clock_enable_i !== 1'b0) bm_tb_power_pkg::enabled("u_reenc_seq clock gate");
       bm_tb_power_pkg::stage_sample(pad_active, PAD_STAGES, mask_active, MASK_CORES);
     end
   end
@@ -49,14 +58,17 @@ module bm_tb_power_probe #(
 endmodule
 
 bind bm_top bm_tb_power_probe u_tb_power_probe (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_n),
-    .trk_clock_enable_i  (u_req_tracker.clock_enable),
-    .pad_clock_enable_i  (u_pad_engine.clock_enable),
-    .mac_clock_enable_i  (u_mac_engine.clock_enable),
-    .mem_clock_enable_i  (u_mem_port.clock_enable),
-    .ctr_clock_enable_i  (u_ctr_mgr.clock_enable),
-    .cache_clock_enable_i(u_meta_cache.clock_enable),
-    .pad_stage_enable_i  (u_pad_engine.stage_enable),
-    .mask_core_enable_i  (u_mac_engine.u_mask.core_enable)
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_n),
+    .trk_clock_enable_i      (u_req_tracker.clock_enable),
+    .pad_clock_enable_i      (u_pad_engine.clock_enable),
+    .mac_clock_enable_i      (u_mac_engine.clock_enable),
+    .mem_clock_enable_i      (u_mem_port.clock_enable),
+    .ctr_clock_enable_i      (u_ctr_mgr.clock_enable),
+    .cache_clock_enable_i    (u_meta_cache.clock_enable),
+    .mac_share_clock_enable_i(u_mac_share.clock_enable),
+    .tree_clock_enable_i     (u_tree_engine.clock_enable),
+    .seq_clock_enable_i      (u_reenc_seq.clock_enable),
+    .pad_stage_enable_i      (u_pad_engine.stage_enable),
+    .mask_core_enable_i      (u_mac_engine.u_mask.core_enable)
 );

@@ -17,8 +17,8 @@ class bm_tb_scoreboard;
   bit [127:0] key_enc;
   bit [127:0] key_mac;
 
-  // Minor overflow answers SLVERR until pages are re-encrypted
-  bit overflow_is_error = 1;
+  // Set to model a block that answers a minor overflow with SLVERR instead of re-encrypting
+  bit overflow_is_error = 0;
   int unsigned mode_lag = 2;
 
   // Plaintext views
@@ -37,10 +37,28 @@ class bm_tb_scoreboard;
   bit seeds[string];
   bm_tb_req dn_wait[line_t][$];
   int unsigned searches;
+  int unsigned rereads;
 
   // Metadata lines that a protected write since the last enable can have changed
   bit meta_changeable[line_t];
   int unsigned clean_checks;
+
+  // Tree entries of written nodes, checked against every content their child was written with
+  bit child_entries[line_t][bit [63:0]];
+  line_t entry_child[$];
+  bit [63:0] entry_value[$];
+  line_t entry_parent[$];
+  int unsigned entry_checks;
+
+  // Expected errors that the tests announce. Region requests may fail while fail_possible is set,
+  // reads and writes of must_fail lines must fail, and once the fail interrupt has been seen every
+  // region response that starts later must be an error. A write to a may_fail line either fails
+  // whole or is written, and we only learn which from whether it reaches memory.
+  bit fail_possible;
+  bit must_fail[line_t];
+  bit may_fail[line_t];
+  longint fail_irq_cycle = -1;
+  int unsigned fail_margin = 2;
 
   // Accepted requests, kept while a test asks for them
   bit keep_log;
@@ -99,6 +117,8 @@ class bm_tb_scoreboard;
         last_cipher.delete();
         dn_wait.delete();
         meta_changeable.delete();
+        check_entries(1);
+        child_entries.delete();
       end
       if (mode_next == MODE_BYPASS) sync_pending = 1;
       mode = mode_next;
@@ -137,6 +157,13 @@ class bm_tb_scoreboard;
     key_enc = 0;
     key_mac = 0;
     sync_pending = 1;
+    fail_possible = 0;
+    fail_irq_cycle = -1;
+    must_fail.delete();
+    may_fail.delete();
+    entry_child.delete();
+    entry_value.delete();
+    entry_parent.delete();
   endfunction
 
   function int unsigned outstanding();
@@ -177,6 +204,11 @@ class bm_tb_scoreboard;
     q.line = line_of(q.addr);
     lines_of(q, lines);
     if (keep_log) accepted_log.push_back(q);
+    if (q.cls == REQ_PROT) begin
+      q.error_ok   = fail_possible;
+      q.must_error = must_fail.exists(q.line);
+      q.may_error  = q.write && may_fail.exists(q.line);
+    end
     if (q.write) begin
       wr_q[q.id].push_back(q);
       w_order.push_back(q);
@@ -279,12 +311,13 @@ class bm_tb_scoreboard;
     if (v == null || v.final_state || v.writer == null) return 1;
     w = v.writer;
     if (!w.data_done) return 0;
+    if (w.may_error && !w.dn_written && !w.must_error) return 0;
     if (v.prev != null) begin
       if (!resolve(v.prev)) return 0;
       prev_content = v.prev.content;
       prev_bad = v.prev.bad;
     end
-    v.failed = w.overflow || w.merge_error || (prev_bad && !w.full_strobe);
+    v.failed = w.overflow || w.merge_error || w.must_error || (prev_bad && !w.full_strobe);
     v.content = v.failed ? prev_content : merge(prev_content, w);
     v.bad = v.failed ? prev_bad : w.dn_error;
     if (v.bad && v.bad_from < 0 && v.prev != null && prev_bad && v.failed)
@@ -382,6 +415,8 @@ class bm_tb_scoreboard;
           error_required = v.bad && v.bad_from >= 0 && q.accept_cycle > v.bad_from;
           error_allowed  = v.bad;
         end
+        if (q.beats_seen == 0 && late_for_fail()) q.late_fail = 1;
+        error_required |= q.must_error || q.late_fail;
         error_allowed |= q.error_ok;
         expected = (v == null) ? '0 : v.content[128*a[5:4]+:128];
       end
@@ -414,6 +449,10 @@ class bm_tb_scoreboard;
            ));
   endfunction
 
+  function bit late_for_fail();
+    return fail_irq_cycle >= 0 && cycle > fail_irq_cycle + longint'(fail_margin);
+  endfunction
+
   function bit [127:0] expand(bit [15:0] lanes);
     bit [127:0] m;
     for (int k = 0; k < 16; k++) m[8*k+:8] = {8{lanes[k]}};
@@ -431,6 +470,7 @@ class bm_tb_scoreboard;
     end
     q = wr_q[id].pop_front();
     q.done_cycle = cycle;
+    q.resp = resp;
     writes_done++;
     if (resp != RESP_OKAY) error_responses++;
     if (!q.data_done) fail($sformatf("B before the last W beat of %s", q.describe()));
@@ -444,11 +484,17 @@ class bm_tb_scoreboard;
       end
       default: begin
         prot_inflight[q.line]--;
+        if (q.may_error && !q.dn_written) q.must_error = 1;
         if (resolve(q.ver)) begin
           if (q.ver.failed) expected = RESP_SLVERR;
           else begin
             expected = q.inject_resp;
-            if (!q.dn_b_seen) fail($sformatf("B ahead of the memory's B for %s", q.describe()));
+
+            // A write cut short by the fail state has no downstream B to wait for
+            if (!q.dn_b_seen && (q.dn_written || !q.error_ok))
+              fail($sformatf("B ahead of the memory's B for %s", q.describe()));
+            if (!q.dn_written && resp == RESP_OKAY)
+              fail($sformatf("OKAY for a write that never reached memory: %s", q.describe()));
           end
           if (q.ver.bad && q.ver.bad_from < 0) q.ver.bad_from = cycle;
           q.ver.final_state = 1;
@@ -463,6 +509,10 @@ class bm_tb_scoreboard;
       end
     endcase
     either = q.error_ok && q.cls == REQ_PROT;
+    if (q.cls == REQ_PROT && late_for_fail()) begin
+      expected = RESP_SLVERR;
+      either   = 0;
+    end
     if (resp != expected && !(either && resp != RESP_OKAY))
       fail($sformatf("B resp %0d, expected %0d for %s", resp, expected, q.describe()));
   endfunction
@@ -551,6 +601,7 @@ class bm_tb_scoreboard;
       if (q == null || c.seq < q.seq) q = c;
       break;
     end
+    if (q == null && !overflow_is_error) q = reread_owner(id, line);
     if (q == null) begin
       fail($sformatf(
            "downstream read ID %h addr %h len %0d matches no accepted request", r.id, r.addr, r.len
@@ -584,6 +635,25 @@ class bm_tb_scoreboard;
     end
   endfunction
 
+  // A request held by a page re-encryption reads its line again after the release
+  function bm_tb_req reread_owner(bit [5:0] id, line_t line);
+    for (int i = 0; i < rd_q[id].size(); i++) begin
+      bm_tb_req c = rd_q[id][i];
+      if (c.cls == REQ_PROT && c.line == line && c.dn_matched && c.beats_seen == 0) begin
+        rereads++;
+        return c;
+      end
+    end
+    for (int i = 0; i < wr_q[id].size(); i++) begin
+      bm_tb_req c = wr_q[id][i];
+      if (c.cls == REQ_PROT && c.line == line && c.dn_matched && !c.dn_written) begin
+        rereads++;
+        return c;
+      end
+    end
+    return null;
+  endfunction
+
   function void dn_read_done(bm_tb_mem_read r);
     if (r.owner != null) r.owner.dn_last = r.last;
   endfunction
@@ -613,7 +683,10 @@ class bm_tb_scoreboard;
       if (!full)
         fail($sformatf("engine write of %h is not one whole line with all strobes", w.addr));
       else if (cfg.is_mac_line(line)) check_mac_line(line, beats_to_line(w));
-      else if (cfg.is_ctr_line(line)) check_ctr_block(line, beats_to_line(w));
+      else if (cfg.is_ctr_line(line)) begin
+        check_ctr_block(line, beats_to_line(w));
+        note_node(line, beats_to_line(w));
+      end else if (cfg.in_meta(w.addr)) note_node(line, beats_to_line(w));
       else if (cfg.in_region(w.addr) && w.id[6:4] == 3'd2)
         check_cipher(null, line, beats_to_line(w), 1);
       else if (!cfg.in_meta(w.addr))
@@ -717,8 +790,12 @@ class bm_tb_scoreboard;
     bit found = 0;
     string seed;
     if (q != null) plain = q.ver.content;
+    // The sequencer re-encrypts what memory holds, which held writes have not changed yet
     if (reencrypt) begin
-      major++;
+      bit [54:0] old_ctr = last_ctr.exists(line) ? last_ctr[line] : '0;
+      plain = last_cipher.exists(line) ?
+          last_cipher[line] ^ pad_line(key_enc, line, old_ctr[54:7], old_ctr[6:0]) : '0;
+      major = old_ctr[54:7] + 48'd1;
       minor = 0;
     end
     if ((plain ^ pad_line(key_enc, line, major, minor)) == cipher) found = 1;
@@ -809,6 +886,57 @@ class bm_tb_scoreboard;
              expected
              ));
     end
+  endfunction
+
+  // Tree nodes: the tag of every written counter block or node, and the entries of every written
+  // node for a check once its children have been written
+  function void note_node(line_t line, line_data_t data);
+    longint unsigned node;
+    int level = cfg.level_of(line, node);
+    bit [63:0] entry;
+    if (level < 0) begin
+      fail($sformatf("engine write of metadata line %h outside the MAC lines and the tree", line));
+      return;
+    end
+    entry = bm_crypto_pkg::node_tag_of(key_mac, line, 4'(level), data) | 64'h8000_0000_0000_0000;
+    child_entries[line][entry] = 1;
+    if (level == 0) return;
+    for (int c = 0; c < 8; c++) begin
+      bit [63:0] value = data[64*c+:64];
+      if (value == 0) continue;
+      if (!value[63]) fail($sformatf("tree node %h entry %0d is %h, bit 63 clear", line, c, value));
+      entry_child.push_back(cfg.child_line(level, node, c));
+      entry_value.push_back(value);
+      entry_parent.push_back(line);
+    end
+  endfunction
+
+  // A walk writes a parent before the child, so entries are checked later. Unless final is set,
+  // entries whose child has no matching write yet stay for the next call.
+  function void check_entries(bit final_call);
+    line_t keep_child[$];
+    bit [63:0] keep_value[$];
+    line_t keep_parent[$];
+    foreach (entry_child[i]) begin
+      line_t child = entry_child[i];
+      if (child_entries.exists(child) && child_entries[child].exists(entry_value[i])) begin
+        entry_checks++;
+      end else if (!final_call) begin
+        keep_child.push_back(child);
+        keep_value.push_back(entry_value[i]);
+        keep_parent.push_back(entry_parent[i]);
+      end else if (mode != MODE_FAIL) begin
+        fail($sformatf(
+             "tree node %h holds entry %h for child %h, which matches no content written to the child",
+             entry_parent[i],
+             entry_value[i],
+             child
+             ));
+      end
+    end
+    entry_child  = keep_child;
+    entry_value  = keep_value;
+    entry_parent = keep_parent;
   endfunction
 
   // Measurements

@@ -104,14 +104,27 @@ class bm_tb_tests;
               "eviction", $sformatf("MAC line %h written back", mac));
   endtask
 
+  function string spread(int values[$]);
+    int p50 = env.sb.percentile(values, 50);
+    int p99 = env.sb.percentile(values, 99);
+    int worst = env.sb.percentile(values, 100);
+    return $sformatf("p50 %0d p99 %0d max %0d cycles", p50, p99, worst);
+  endfunction
+
   task latency_report(string name, int limit, int unsigned minimum_hits);
-    int p50 = env.sb.percentile(env.sb.latency_hit, 50);
     int p99 = env.sb.percentile(env.sb.latency_hit, 99);
-    int worst = env.sb.percentile(env.sb.latency_hit, 100);
-    $display(
-        "%s: %0d reads with counter hit, added latency p50 %0d p99 %0d max %0d cycles; %0d reads with a metadata fetch (p99 %0d)",
-        name, env.sb.latency_hit.size(), p50, p99, worst, env.sb.latency_miss.size(),
-        env.sb.percentile(env.sb.latency_miss, 99));
+    $display("%s: %0d reads with counter hit, added latency %s", name, env.sb.latency_hit.size(),
+             spread(env.sb.latency_hit));
+    if (env.sb.latency_miss.size() == 0) $display("%s: no read needed a metadata fetch", name);
+    else
+      $display(
+          "%s: %0d reads with a metadata fetch, added latency %s",
+          name,
+          env.sb.latency_miss.size(),
+          spread(
+              env.sb.latency_miss
+          )
+      );
     env.check(env.sb.latency_hit.size() >= minimum_hits, {name, " sample"}, $sformatf(
               "%0d of at least %0d reads measured with a counter hit",
               env.sb.latency_hit.size(),
@@ -940,31 +953,6 @@ class bm_tb_tests;
     check_no_fault("new_session");
   endtask
 
-  // Tree level and node of a metadata line, level 0 for a counter block, -1 for a MAC line
-  function int tree_level(line_t line, output longint unsigned node);
-    node = 0;
-    if (cfg.is_mac_line(line)) return -1;
-    if (cfg.is_ctr_line(line)) begin
-      node = 64'(line - cfg.ctr_line(cfg.region_line(0)));
-      return 0;
-    end
-    for (int level = 1; level < cfg.depth(); level++)
-    if (line >= cfg.tree_line(
-            level, 0
-        ) && line < cfg.tree_line(
-            level, cfg.region_bytes() >> (12 + 3 * level)
-        )) begin
-      node = 64'(line - cfg.tree_line(level, 0));
-      return level;
-    end
-    return -2;
-  endfunction
-
-  function line_t child_line(int level, longint unsigned node, int child);
-    if (level == 1) return cfg.ctr_line(cfg.region_line(32'(64 * (8 * node + 64'(child)))));
-    return cfg.tree_line(level - 1, 8 * node + 64'(child));
-  endfunction
-
   // Clean metadata is never written back
   task clean_evict();
     line_t old_lines[$];
@@ -1022,11 +1010,11 @@ class bm_tb_tests;
     // Counter blocks and MAC lines at most once, a node once more for every child written back
     foreach (delta[line]) begin
       longint unsigned node;
-      int level = tree_level(line, node);
+      int level = cfg.level_of(line, node);
       int unsigned allowed = 1;
       if (level > 0)
         for (int c = 0; c < 8; c++) begin
-          line_t child = child_line(level, node, c);
+          line_t child = cfg.child_line(level, node, c);
           if (delta.exists(child)) allowed += delta[child];
         end
       if (delta[line] > allowed) begin
@@ -1214,6 +1202,8 @@ class bm_tb_tests;
     line_t prot_lines[$];
     line_t plain_lines[$];
     line_t all[$];
+    line_t hot[$];
+    int unsigned rewrites;
     footprint(prot_lines, 2, 16);
     for (int i = 0; i < 16; i++) plain_lines.push_back(pass_line(i * 3));
     all = {prot_lines, plain_lines};
@@ -1221,6 +1211,16 @@ class bm_tb_tests;
     write_all(prot_lines);
     random_traffic(400, all, 50);
     idle_window("protected");
+
+    // One page re-encrypted, so that the sequencer has worked before the next window
+    rewrites = engine_writes(prot_lines[1]);
+    hot.push_back(prot_lines[0]);
+    quick_memory();
+    raise_minors(hot, 128);
+    default_latency();
+    env.check(engine_writes(prot_lines[1]) > rewrites, "re-encryption", $sformatf(
+              "line %h rewritten by the sequencer", prot_lines[1]));
+    idle_window("after re-encryption");
 
     // Leaving protection zeroizes the keys, and the engines must stop without them
     env.disable_protection();
@@ -1261,7 +1261,533 @@ class bm_tb_tests;
     env.check(duty <= 0.35, "AES stage duty", $sformatf("%0.3f, target at most 0.350", duty));
   endtask
 
+  // Tree helpers
+
+  // The fault record read whole, which releases it, and EVENTS.FAULT cleared
+  task take_fault(output bit [31:0] info, output bit [39:0] addr);
+    bit [31:0] low;
+    bit [31:0] high;
+    env.apb.read_ok(REG_FAULT_INFO, info);
+    env.apb.read_ok(REG_FAULT_ADDR_LO, low);
+    env.apb.read_ok(REG_FAULT_ADDR_HI, high);
+    addr = {high[7:0], low};
+    env.apb.write_ok(REG_EVENTS, 32'h2);
+  endtask
+
+  // A level below zero is not compared
+  task expect_fault(string name, int fault_type, int level);
+    bit [31:0] info;
+    bit [39:0] addr;
+    take_fault(info, addr);
+    env.check(info[0] && info[4:1] == 4'(fault_type) && (level < 0 || info[15:12] == 4'(level)),
+              name, $sformatf(
+              "FAULT_INFO %h (type %0d, level %0d, address %h), expected type %0d level %0d",
+              info,
+              info[4:1],
+              info[15:12],
+              addr,
+              fault_type,
+              level
+              ));
+  endtask
+
+  function string level_counts(ref int unsigned counts[int]);
+    string text = "";
+    for (int level = 0; level < cfg.depth(); level++)
+    text = {text, $sformatf(" %0d", counts.exists(level) ? counts[level] : 0)};
+    return text;
+  endfunction
+
+  function bit every_level(ref int unsigned counts[int]);
+    for (int level = 0; level < cfg.depth(); level++)
+    if (!counts.exists(level) || counts[level] == 0) return 0;
+    return 1;
+  endfunction
+
+  // Two engine reads of one level-1 node outstanding at once (two walks on one path), followed
+  // by the write-back of one of its counter blocks, counted over reads offered from cycle first
+  function int unsigned path_meetings(longint first);
+    int unsigned count = 0;
+    bit counted[line_t];
+    foreach (env.mem.engine_reads[i]) begin
+      bm_tb_mem_read r = env.mem.engine_reads[i];
+      line_t parent = line_of(r.addr);
+      longint unsigned node;
+      bit overlap = 0;
+      bit written = 0;
+      if (r.offer < first || counted.exists(parent) || cfg.level_of(parent, node) != 1) continue;
+      foreach (env.mem.engine_reads[k]) begin
+        bm_tb_mem_read other = env.mem.engine_reads[k];
+        bit inside_read = other.offer >= r.offer && (r.last < 0 || other.offer <= r.last);
+        if (k != i && line_of(other.addr) == parent && inside_read) overlap = 1;
+      end
+      foreach (env.mem.engine_writes[k]) begin
+        longint unsigned page;
+        longint accepted = env.mem.engine_writes[k].accepted;
+        bit child = cfg.level_of(line_of(env.mem.engine_writes[k].addr), page) == 0;
+        if (child && page >> 3 == node && accepted >= r.offer && accepted <= r.offer + 5000)
+          written = 1;
+      end
+      if (overlap && written) begin
+        counted[parent] = 1;
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Tree depth from the region size, walks and write-backs on every level
+  task tree_depth();
+    line_t lines[$];
+    line_t spread[$];
+    longint unsigned stride = cfg.pages() / 48;
+    env.protect();
+    $display("tree_depth: s %0d, depth %0d, %0d pages", cfg.region_log2, cfg.depth(), cfg.pages());
+
+    // Two lines on each of 48 pages spread over the region
+    for (int p = 0; p < 48; p++) begin
+      longint unsigned page = 64'(p) * stride + 64'(p % 8);
+      lines.push_back(cfg.page_line(page, 8 * (p % 8)));
+      lines.push_back(cfg.page_line(page, 8 * (p % 8) + 1));
+    end
+    write_all(lines);
+    random_traffic(1200, lines, 50, 32, 0);
+    env.wait_idle();
+
+    // One write on each of 600 pages over the whole region, then the first lines again
+    stride = cfg.pages() / 600;
+    for (int p = 0; p < 600; p++) spread.push_back(cfg.page_line(64'(p) * stride + 3, 5));
+    write_all(spread, 32);
+    lines.shuffle();
+    read_all(lines);
+    random_traffic(600, {lines, spread}, 50, 32, 0);
+    read_all(lines);
+    env.wait_memory_quiet();
+
+    $display("tree_depth: engine reads per level%s", level_counts(env.mem.level_reads));
+    $display("tree_depth: engine writes per level%s", level_counts(env.mem.level_writes));
+    env.check(every_level(env.mem.level_reads), "walks on every level", level_counts(
+              env.mem.level_reads));
+    env.check(every_level(env.mem.level_writes), "write-backs on every level", level_counts(
+              env.mem.level_writes));
+    env.sb.check_entries(0);
+    env.check(env.sb.entry_checks > 0, "tree entries", $sformatf(
+              "%0d entries of written nodes matched their child", env.sb.entry_checks));
+    check_no_fault("tree_depth");
+  endtask
+
+  // Tamper with each level of the path of the last page, top level first, and repair it after
+  // each read. A failed check inserts nothing below the failing level, so the next read walks
+  // up to the level under test again.
+  task tree_tamper();
+    longint unsigned target = cfg.pages() - 1;
+    line_t first = cfg.page_line(target, 0);
+    line_t second = cfg.page_line(target, 9);
+    bit [31:0] status;
+    env.protect();
+
+    // Two versions of the path in memory, with written neighbours to splice from
+    send(write_line(first, any_id()));
+    send(write_line(cfg.page_line(target - 1, 0), any_id()));
+    send(write_line(cfg.page_line(target - 8, 0), any_id()));
+    env.wait_idle();
+    flush_metadata(0);
+    send(write_line(second, any_id()));
+    send(write_line(cfg.page_line(target - 1, 1), any_id()));
+    env.wait_idle();
+    flush_metadata(800);
+    for (int level = 0; level < cfg.depth(); level++)
+      env.check(env.mem.writebacks.exists(cfg.path_line(level, target)), "path in memory",
+                $sformatf("level %0d node %h written back", level, cfg.path_line(level, target)));
+
+    for (int level = cfg.depth() - 1; level >= 0; level--)
+      for (int variant = 0; variant < (level <= 1 ? 3 : 2); variant++) begin
+        line_t node = cfg.path_line(level, target);
+        line_data_t saved = env.mem.peek(node);
+        string how = "flipped";
+        longint start;
+        case (variant)
+          0: begin
+            how = "replayed";
+            if (!env.mem.replay_node(level, target)) begin
+              env.check(0, "replay", $sformatf("no older content of node %h", node));
+              continue;
+            end
+          end
+          1: env.mem.flip_node(level, target, 9'($urandom_range(511)));
+          default: begin
+            how = "spliced";
+            env.mem.splice_node(level, target, target - (64'd1 << (3 * level)));
+          end
+        endcase
+        env.sb.must_fail[first] = 1;
+        start = env.cycle;
+        send(read_line(first, any_id()));
+        env.wait_idle();
+        env.sb.must_fail.delete(first);
+        env.mem.poke(node, saved);
+        env.check(fills_since(node, start) > 0, "walk reached", $sformatf(
+                  "level %0d node %h fetched by the read", level, node));
+        expect_fault($sformatf("level %0d %s", level, how), 5, level);
+      end
+
+    // Repaired path, no false tamper, still protected
+    send(read_line(first, any_id()));
+    send(read_line(second, any_id()));
+    send(read_line(cfg.page_line(target - 1, 0), any_id()));
+    send(read_line(cfg.page_line(target - 8, 0), any_id()));
+    env.wait_idle();
+    check_no_fault("tree_tamper repaired");
+    env.read_status(status);
+    env.check(status[1:0] == 2'd1, "protected after tamper", $sformatf("STATUS %h", status));
+  endtask
+
+  // Review case R1: dirty nodes and their dirty children evicted together, with write-backs held
+  // long, so that walks meet nodes whose write-back is in flight
+  task tree_r1();
+    line_t lines[$];
+    int unsigned refetched = 0;
+    env.protect();
+
+    // Eight sibling pages under each of 12 level-1 nodes far apart
+    for (int family = 0; family < 12; family++)
+      for (int p = 0; p < 8; p++)
+        lines.push_back(cfg.page_line(64'(family) * (cfg.pages() / 12) + 64'(p), 8 * p));
+    env.mem.engine_write_extra = 300;
+    write_all(lines);
+    random_traffic(1500, lines, 70, 32, 0);
+    env.wait_idle();
+    env.mem.engine_write_extra = 0;
+    flush_metadata(int'(cfg.pages() / 24));
+    lines.shuffle();
+    read_all(lines);
+
+    // A node fetched soon after the B of its own write-back, then written again
+    foreach (env.mem.engine_writes[i]) begin
+      bm_tb_mem_write  w = env.mem.engine_writes[i];
+      longint unsigned node;
+      if (cfg.level_of(line_of(w.addr), node) < 1 || w.done < 0) continue;
+      foreach (env.mem.engine_reads[k]) begin
+        bm_tb_mem_read r = env.mem.engine_reads[k];
+        if (line_of(r.addr) == line_of(w.addr) && r.offer >= w.done && r.offer < w.done + 50) begin
+          refetched++;
+          break;
+        end
+      end
+    end
+    $display("tree_r1: %0d tree node write-backs followed within 50 cycles by a fetch of the node",
+             refetched);
+    env.check(refetched > 0, "node refetched after its write-back", $sformatf("%0d times", refetched
+              ));
+    check_no_fault("tree_r1");
+  endtask
+
+  // Review case R2: dirty counter blocks whose parents are off chip fill the eviction buffer
+  task tree_r2();
+    line_t lines[$];
+    int unsigned most = 0;
+    bit done = 0;
+    env.protect();
+    for (int i = 0; i < 400; i++)
+      lines.push_back(cfg.page_line(64'(i) * (cfg.pages() / 400) + 5, 7));
+    env.mem.engine_write_extra = 600;
+    fork
+      begin
+        lines.shuffle();
+        foreach (lines[i]) send(write_line(lines[i], any_id()), 32);
+        env.wait_idle(200_000);
+        done = 1;
+      end
+      while (!done) begin
+        int unsigned out = 0;
+        foreach (env.mem.meta_wr_out[line]) out += env.mem.meta_wr_out[line];
+        if (out > most) most = out;
+        env.wait_cycles(1);
+      end
+    join
+    env.mem.engine_write_extra = 0;
+    $display("tree_r2: at most %0d metadata write-backs outstanding", most);
+    env.check(most >= 8, "write-backs held", $sformatf(
+              "%0d metadata write-backs outstanding at once", most));
+    lines.shuffle();
+    read_all(lines);
+    check_no_fault("tree_r2");
+  endtask
+
+  // Review case R7: an update walk finds the parent of a dirty counter block corrupted in memory,
+  // with FAIL_ON_TAMPER clear. Nothing but that walk reads the parent, so the fault must be
+  // type 6. A parent still on chip at the eviction is written back whole, so we corrupt it again.
+  task tree_r7();
+    longint unsigned target = cfg.pages() - 1;
+    line_t parent = cfg.path_line(1, target);
+    line_t plain_line = pass_line(4);
+    bit [31:0] status;
+    bit [31:0] info;
+    bit [39:0] addr;
+    int attempt;
+    env.protect();
+    send(write_line(cfg.page_line(target, 0), any_id()));
+    env.wait_idle();
+    flush_metadata(0);
+
+    env.sb.fail_possible = 1;
+    for (attempt = 0; attempt < 6; attempt++) begin
+      send(write_line(cfg.page_line(target, 1 + attempt), any_id()));
+      env.wait_idle();
+      env.wait_memory_quiet();
+      env.mem.flip(parent, 9'($urandom_range(511)));
+      flush_metadata(800 + 700 * attempt);
+      env.read_status(status);
+      if (status[1:0] == 2'd2) break;
+    end
+    env.check(status[1:0] == 2'd2, "fail state", $sformatf(
+              "STATUS %h after %0d attempts", status, attempt + 1));
+    env.check(!status[2], "keys zeroized", $sformatf("STATUS %h", status));
+    env.sb.enter_fail();
+    take_fault(info, addr);
+    env.check(info[0] && info[4:1] == 4'd6 && info[15:12] == 4'd1, "update walk fault", $sformatf(
+              "FAULT_INFO %h (type %0d, level %0d, address %h), expected type 6 level 1",
+              info,
+              info[4:1],
+              info[15:12],
+              addr
+              ));
+    env.take_event(2, "FAIL");
+
+    // Region answers errors, pass-through goes on
+    send(read_line(cfg.page_line(target, 0), any_id()));
+    send(write_line(cfg.page_line(3, 3), any_id()));
+    send(write_line(plain_line, any_id()));
+    send(read_line(plain_line, any_id()));
+    env.wait_idle();
+  endtask
+
+  // A dirty counter-block eviction whose parent misses while a read walks the same path
+  task tree_walk_race();
+    line_t lines[$];
+    int unsigned meetings = 0;
+    env.protect();
+    for (int family = 0; family < 16; family++)
+      for (int p = 0; p < 8; p++)
+        lines.push_back(cfg.page_line(64'(family) * (cfg.pages() / 16) + 64'(p), 9 * p % 64));
+    write_all(lines);
+
+    // Slow metadata widens the window in which an eviction and a walk overlap
+    env.mem.engine_read_extra = 150;
+    for (int round = 0; round < 6; round++) begin
+      longint first = env.cycle;
+      random_traffic(300, lines, 50, 32, 0);
+      flush_metadata(int'(cfg.pages() / 32) + 64 * round, 64);
+      meetings += path_meetings(first);
+    end
+    env.mem.engine_read_extra = 0;
+    read_all(lines);
+    $display(
+        "tree_walk_race: %0d times a level-1 node was fetched by two walks at once and one of its counter blocks written back",
+        meetings);
+    env.check(meetings >= 3, "eviction meets walk", $sformatf("%0d times", meetings));
+    check_no_fault("tree_walk_race");
+  endtask
+
+  // Tamper met in the middle of a walk with FAIL_ON_TAMPER set, while traffic is in flight
+  task tree_tamper_fail();
+    longint unsigned target = cfg.pages() - 1;
+    line_t first = cfg.page_line(target, 0);
+    line_t region_lines[$];
+    line_t plain_lines[$];
+    line_t mixed[$];
+    line_t node = cfg.path_line(2, target);
+    bit [31:0] status;
+    longint start;
+    longint fail_first;
+    longint drained = -1;
+    longint last_before = -1;
+    int unsigned fail_writes = 0;
+    int unsigned late_writes = 0;
+    int unsigned in_flight = 0;
+    bit seen = 0;
+    env.fail_on_tamper = 1;
+    env.protect();
+    env.apb.write_ok(REG_IRQ_ENABLE, 32'h4);
+    footprint(region_lines, 8, 8, 5, 100);
+    for (int i = 0; i < 16; i++) plain_lines.push_back(pass_line(i * 7));
+    send(write_line(first, any_id()));
+    write_all(region_lines);
+    flush_metadata(2000);
+    read_all(region_lines[0:15]);
+
+    // Level 2 of the target corrupted, then the target and a burst of other traffic
+    env.mem.flip(node, 9'($urandom_range(511)));
+    env.sb.fail_possible = 1;
+    env.sb.must_fail[first] = 1;
+    start = env.cycle;
+    mixed = {region_lines, plain_lines};
+    fork
+      begin
+        env.master.send(read_line(first, any_id()));
+        random_traffic(300, mixed, 40, 32, 1);
+        env.wait_idle();
+      end
+      begin
+        while (!seen && env.cycle < start + 200_000) begin
+          env.wait_cycles(1);
+          if (env.keys.vif.irq) begin
+            env.sb.fail_irq_cycle = env.cycle + 1;
+            env.sb.enter_fail();
+            in_flight = env.sb.outstanding();
+            seen = 1;
+          end
+        end
+
+        // STATUS polled until the fail drain is over
+        if (seen) begin
+          do env.read_status(status); while (status[3] && env.cycle < start + 200_000);
+          if (!status[3]) drained = env.cycle;
+        end
+      end
+    join
+    env.check(seen && in_flight >= 8, "fail interrupt", $sformatf(
+              "raised by the tamper with %0d requests in flight", in_flight));
+    env.check(fills_since(cfg.path_line(1, target), start) > 0 && fills_since(node, start) > 0,
+              "walk reached", $sformatf("level 1 and level 2 nodes fetched from cycle %0d", start));
+    env.read_status(status);
+    env.check(status[1:0] == 2'd2 && !status[2], "fail state, keys zeroized", $sformatf(
+              "STATUS %h", status));
+    expect_fault("tamper mid-walk", 5, 2);
+    env.take_event(2, "FAIL");
+
+    // Later region accesses refused, pass-through served
+    env.wait_memory_quiet();
+    random_traffic(200, mixed, 40, 32, 1);
+    read_all(plain_lines);
+    env.wait_engine_quiet();
+
+    // Only write-backs handed over before the fail go out, and none after the drain. EVENTS.FAIL
+    // and irq_o are each one register behind the first fail cycle, so we count from two cycles
+    // before the interrupt.
+    fail_first = env.sb.fail_irq_cycle - 2;
+    foreach (env.mem.engine_writes[i]) begin
+      if (env.mem.engine_writes[i].accepted < fail_first) begin
+        last_before = env.mem.engine_writes[i].accepted;
+        continue;
+      end
+      fail_writes++;
+      $display("engine write of %h at cycle %0d, fail interrupt at %0d, drain over by %0d",
+               env.mem.engine_writes[i].addr, env.mem.engine_writes[i].accepted,
+               env.sb.fail_irq_cycle, drained);
+      if (drained < 0 || env.mem.engine_writes[i].accepted > drained) late_writes++;
+    end
+    env.check(seen && drained >= 0, "fail drain", $sformatf(
+              "STATUS.CHANGING read 0 at cycle %0d, first fail cycle %0d, last engine write before it at %0d",
+              drained,
+              fail_first,
+              last_before
+              ));
+    env.check(seen && fail_writes <= 15, "write-backs after fail", $sformatf(
+              "%0d engine writes from the first fail cycle, at most 15", fail_writes));
+    env.check(seen && late_writes == 0, "no write-back after drain", $sformatf(
+              "%0d engine writes after STATUS.CHANGING cleared", late_writes));
+    env.apb.write_ok(REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Uniform random full-line traffic over the whole region; the throughput is reported only
+  task random_region();
+    longint first_cycle;
+    longint cycles;
+    int unsigned count = 4000;
+    int unsigned beats_before = env.sb.reads_done + env.sb.writes_done;
+    env.protect();
+    first_cycle = env.cycle;
+    for (int i = 0; i < count; i++) begin
+      line_t line = cfg.region_line($urandom_range(32'(cfg.region_bytes() / 64) - 1));
+      send($urandom_range(1) != 0 ? write_line(line, any_id()) : read_line(line, any_id()), 64);
+    end
+    env.wait_idle(400_000);
+    cycles = env.cycle - first_cycle;
+    $display(
+        "random_region: %0d full-line requests over %0d MiB in %0d cycles, %0.1f%% of the port's peak of one beat a cycle",
+        count, cfg.region_bytes() >> 20, cycles, 100.0 * 4 * count / real'(cycles));
+    env.check(env.sb.reads_done + env.sb.writes_done - beats_before >= count, "random region done",
+              $sformatf("%0d responses", env.sb.reads_done + env.sb.writes_done - beats_before));
+    check_no_fault("random_region");
+  endtask
+
+  // A stream of writes waits for a counter-block fill (walk = 0) or for the fill of the level-1
+  // node of its walk (walk = 1), and the memory answers that read with SLVERR
+  task fill_error(bit walk);
+    string name = walk ? "walk_fill_error" : "ctr_fill_error";
+    longint unsigned page = walk ? cfg.pages() - 1 : cfg.pages() - 65;
+    line_t failing = cfg.path_line(walk ? 1 : 0, page);
+    line_t lines[$];
+    bm_tb_req stream[$];
+    bm_tb_mem_read fill;
+    longint start;
+    int unsigned refused = 0;
+    int unsigned written = 0;
+    int unsigned late = 0;
+    int unsigned fills;
+    env.protect();
+    for (int j = 0; j < 12; j++) lines.push_back(cfg.page_line(page, 5 * j));
+
+    // Older data on four lines, all metadata pushed out
+    for (int j = 0; j < 4; j++) send(write_line(lines[j], any_id()));
+    env.wait_idle();
+    flush_metadata(0);
+
+    // Each write either fails whole or goes through under a later fill
+    env.mem.read_inject[failing] = RESP_SLVERR;
+    env.mem.engine_read_extra = 300;
+    foreach (lines[j]) env.sb.may_fail[lines[j]] = 1;
+    env.sb.keep_log = 1;
+    env.sb.accepted_log.delete();
+    start = env.cycle;
+    foreach (lines[j]) begin
+      bm_tb_txn t = j < 2 ? shaped(1, lines[j], 50) : write_line(lines[j], any_id());
+      env.master.send(t);
+    end
+    while (!env.master.idle()) env.wait_cycles(1);
+    env.sb.may_fail.delete();
+    env.wait_idle();
+    env.sb.keep_log = 0;
+    env.mem.engine_read_extra = 0;
+    env.check(!env.mem.read_inject.exists(failing), "failing fill", $sformatf(
+              "%s %h read and answered SLVERR", walk ? "level 1 node" : "counter block", failing));
+    expect_fault(name, 3, -1);
+
+    // Outcome of every write of the stream
+    fill = first_fill(failing, start);
+    foreach (lines[j]) begin
+      bm_tb_req q = logged(1, lines[j]);
+      if (q == null) continue;
+      stream.push_back(q);
+      if (q.resp == RESP_SLVERR) refused++;
+      else if (q.resp == RESP_OKAY) written++;
+      if (fill == null || fill.last < 0 || q.accept_cycle > fill.last) late++;
+    end
+    fills = fills_since(failing, start);
+    $display("%s: %0d writes SLVERR, %0d OKAY, %0d fills of %h", name, refused, written, fills,
+             failing);
+    env.check(stream.size() == 12 && late == 0, "stream accepted", $sformatf(
+              "%0d of 12 writes accepted before the failing fill returned", stream.size() - late));
+    env.check(refused + written == stream.size(), "stream responses", $sformatf(
+              "%0d SLVERR and %0d OKAY of %0d", refused, written, stream.size()));
+    env.check(stream.size() > 0 && stream[0].resp == RESP_SLVERR, "first waiting write",
+              stream.size() > 0 ? stream[0].describe() : "not accepted");
+    env.check(written == 0 || fills >= 2, "new fetch", $sformatf(
+              "%0d fills of %h for %0d writes that went through", fills, failing, written));
+
+    // Older data or zeros where a write failed, then the lines work again
+    read_all(lines);
+    write_all(lines);
+    read_all(lines);
+    check_no_fault(name);
+  endtask
+
+  `include "bm_tb_tests_reenc.svh"
+
   task run(string name);
+    int unsigned log2;
+    if ($value$plusargs("REGION_LOG2=%d", log2)) cfg.set_size(log2);
     case (name)
       "smoke": smoke();
       "bursts": bursts();
@@ -1292,9 +1818,33 @@ class bm_tb_tests;
       "throughput": throughput();
       "idle": idle();
       "aes_duty": aes_duty();
+      "tree_depth": tree_depth();
+      "tree_tamper": tree_tamper();
+      "tree_r1": tree_r1();
+      "tree_r2": tree_r2();
+      "tree_r7": tree_r7();
+      "tree_walk_race": tree_walk_race();
+      "tree_tamper_fail": tree_tamper_fail();
+      "random_region": random_region();
+      "ctr_fill_error": fill_error(0);
+      "walk_fill_error": fill_error(1);
+      "reenc_basic": reenc_basic();
+      "reenc_reads_in_flight": reenc_reads_in_flight();
+      "reenc_sixteen_writes": reenc_sixteen_writes();
+      "reenc_older_pending": reenc_older_pending();
+      "reenc_second_overflow": reenc_second_overflow();
+      "reenc_held_read_reissue": reenc_held_read_reissue();
+      "reenc_partial_overflow": reenc_partial_overflow();
+      "reenc_partial_merge_held": reenc_partial_merge_held();
+      "reenc_tampered_line": reenc_tampered_line();
+      "reenc_counter_block_tampered": reenc_counter_block_tampered();
+      "reenc_reset": reenc_reset();
+      "reenc_major_wrap": reenc_major_wrap();
+      "reenc_random": reenc_random();
       default: env.check(0, "test name", $sformatf("unknown test %s", name));
     endcase
     env.wait_idle();
+    env.wait_engine_quiet();
     env.summary();
   endtask
 endclass

@@ -34,6 +34,8 @@ dv/checkers/bm_tree_engine_checker.sv
 dv/checkers/bm_tree_engine_bind.sv
 dv/checkers/bm_reenc_seq_checker.sv
 dv/checkers/bm_reenc_seq_bind.sv
+dv/checkers/bm_reenc_seq_pick_checker.sv
+dv/checkers/bm_reenc_seq_pick_bind.sv
 dv/checkers/bm_top_checker.sv
 dv/checkers/bm_top_bind.sv
 dv/top/tb_top.sv
