@@ -274,8 +274,13 @@ module bm_meta_evict
 
   assign wb_start = !aw_valid_q && !wb_active_q && wb_found && !fail_i;
   assign aw_fire  = aw_valid_q && mem_cache_aw_ready_i;
-  assign w_fire   = w_valid_q && mem_cache_w_ready_i;
-  assign w_read   = wb_active_q && !w_reads_done_q && (!w_valid_q || w_fire);
+
+  // A write-back whose AW is still waiting in the memory port when the fail state starts is
+  // withdrawn and its entry dropped. Its W beats cannot have left, because they follow the AW.
+  logic wb_cancel;
+  assign wb_cancel = fail_i && aw_valid_q && !mem_cache_aw_ready_i;
+  assign w_fire = w_valid_q && mem_cache_w_ready_i;
+  assign w_read = wb_active_q && !w_reads_done_q && (!w_valid_q || w_fire);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -283,7 +288,7 @@ module bm_meta_evict
       wb_active_q <= 1'b0;
       w_reads_done_q <= 1'b0;
       w_valid_q <= 1'b0;
-    end else if (flush_i) begin
+    end else if (flush_i || wb_cancel) begin
       aw_valid_q <= 1'b0;
       wb_active_q <= 1'b0;
       w_reads_done_q <= 1'b0;
@@ -507,6 +512,7 @@ module bm_meta_evict
     logic copy_done_here;
     logic wb_here;
     logic b_done_here;
+    logic cancel_here;
     logic move_done_here;
     logic walk_here;
     logic walk_done_here;
@@ -518,6 +524,7 @@ module bm_meta_evict
     assign copy_done_here = copy_finish && (copy_entry_q == ENTRY_W'(e));
     assign wb_here = wb_start && (wb_next == ENTRY_W'(e));
     assign b_done_here = b_here && (b_entry == ENTRY_W'(e));
+    assign cancel_here = wb_cancel && (wb_entry_q == ENTRY_W'(e));
     assign move_done_here = move_finish && (move_entry_q == ENTRY_W'(e));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -562,7 +569,7 @@ module bm_meta_evict
               state_q[e] <= ENTRY_FREE;
             end
           end
-          ENTRY_WRITE: if (b_done_here) state_q[e] <= ENTRY_FREE;
+          ENTRY_WRITE: if (b_done_here || cancel_here) state_q[e] <= ENTRY_FREE;
           ENTRY_TAKE:  if (move_done_here) state_q[e] <= ENTRY_FREE;
           default:     state_q[e] <= ENTRY_FREE;
         endcase
@@ -588,7 +595,7 @@ module bm_meta_evict
     end
   end
 
-  assign freed_o = b_here || move_finish || fail_drop
+  assign freed_o = b_here || move_finish || fail_drop || wb_cancel
       || (tree_cache_update_done_i && tree_cache_update_drop_i);
 
   assign busy_o = (|busy) || aw_valid_q || wb_active_q || w_valid_q || walk_active_q;

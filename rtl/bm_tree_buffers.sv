@@ -16,7 +16,6 @@ module bm_tree_buffers
     input  logic                           define_valid_i,
     input  node_index_t                    define_index_i,
     input  line_addr_t                     define_line_i,
-    input  logic        [TREE_LEVEL_W-1:0] define_level_i,
     input  logic        [ ENTRY_POS_W-1:0] define_entry_pos_i,
     input  logic                           define_read_i,
     output logic                           define_ready_o,
@@ -80,7 +79,6 @@ module bm_tree_buffers
   localparam int unsigned WRITES_W = $clog2(NODE_BUFFERS + 1);
 
   line_addr_t [NODE_BUFFERS-1:0] line_q;
-  logic [NODE_BUFFERS-1:0][TREE_LEVEL_W-1:0] level_q;
   logic [NODE_BUFFERS-1:0][ENTRY_POS_W-1:0] entry_pos_q;
   tree_entry_t [NODE_BUFFERS-1:0] entry_q;
   tag_t [NODE_BUFFERS-1:0] tag_q;
@@ -117,10 +115,57 @@ module bm_tree_buffers
   eng_cmd_t ar_q;
   logic ar_fire;
   logic define_fire;
+  logic read_id_found;
+  logic [ENG_INDEX_W-1:0] read_id_free;
 
   assign ar_fire = ar_valid_q && mem_tree_ar_ready_i;
-  assign define_ready_o = !ar_valid_q || mem_tree_ar_ready_i;
+  assign define_ready_o = (!ar_valid_q || mem_tree_ar_ready_i) && (read_id_found || !define_read_i);
   assign define_fire = define_valid_i && define_ready_o;
+
+  // Read IDs. The memory index is narrower than the buffer number, so every node read borrows
+  // one of the 16 IDs until its last beat, and the beats find their buffer through it.
+
+  logic [READ_IDS-1:0] read_id_busy_q;
+  node_index_t [READ_IDS-1:0] read_id_buffer_q;
+  logic read_id_take;
+
+  assign read_id_take = define_fire && define_read_i;
+
+  always_comb begin
+    read_id_found = 1'b0;
+    read_id_free  = '0;
+    for (int i = READ_IDS - 1; i >= 0; i--) begin
+      if (!read_id_busy_q[i]) begin
+        read_id_found = 1'b1;
+        read_id_free  = ENG_INDEX_W'(i);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < READ_IDS; i++) begin : g_read_id
+    logic take_here;
+    logic free_here;
+
+    assign take_here = read_id_take && (read_id_free == ENG_INDEX_W'(i));
+    assign free_here = mem_tree_r_valid_i && mem_tree_r_i.last
+        && (mem_tree_r_i.index == ENG_INDEX_W'(i));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_id_busy_q[i] <= 1'b0;
+      end else if (flush_i) begin
+        read_id_busy_q[i] <= 1'b0;
+      end else if (take_here || free_here) begin
+        read_id_busy_q[i] <= take_here;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (take_here) begin
+        read_id_buffer_q[i] <= define_index_i;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -133,8 +178,8 @@ module bm_tree_buffers
   end
 
   always_ff @(posedge clk_i) begin
-    if (define_fire && define_read_i) begin
-      ar_q.index <= define_index_i;
+    if (read_id_take) begin
+      ar_q.index <= read_id_free;
       ar_q.line_addr <= define_line_i;
     end
   end
@@ -150,7 +195,7 @@ module bm_tree_buffers
   logic line_last;
   logic [NODE_BUFFERS-1:0] arrive;
 
-  assign r_index = mem_tree_r_i.index;
+  assign r_index = read_id_buffer_q[mem_tree_r_i.index];
   assign r_last = mem_tree_r_valid_i && mem_tree_r_i.last;
   assign line_last = line_valid_i && (line_beat_q == LAST_BEAT);
 
@@ -329,7 +374,7 @@ module bm_tree_buffers
           line_addr: line_q[job_q.index],
           major: '0,
           minor: '0,
-          level: level_q[job_q.index],
+          level: TREE_LEVEL_W'(job_q.index[WALK_LEVEL_W-1:0]),
           dest: CHK_SLOT_W'(job_q.index)
       };
 
@@ -346,7 +391,7 @@ module bm_tree_buffers
   assign tree_mem_w_o = '{data: out_data, last: out_last_q};
 
   assign tree_mem_aw_valid_o = aw_valid_q;
-  assign tree_mem_aw_o = '{index: job_q.index, line_addr: line_q[job_q.index]};
+  assign tree_mem_aw_o = '{index: ENG_INDEX_W'(job_q.index), line_addr: line_q[job_q.index]};
 
   assign job_done_o = job_finish;
   assign job_done_slot_o = job_q.index[INDEX_W-1-:WALK_SLOT_W];
@@ -360,7 +405,7 @@ module bm_tree_buffers
 
   assign b_fire = mem_tree_b_valid_i;
   assign b_valid_o = b_fire;
-  assign b_index_o = mem_tree_b_i.index;
+  assign b_index_o = node_index_t'(mem_tree_b_i.index);
   assign b_err_o = (mem_tree_b_i.resp != AXI_RESP_OKAY);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -422,7 +467,6 @@ module bm_tree_buffers
     always_ff @(posedge clk_i) begin
       if (define_here) begin
         line_q[n] <= define_line_i;
-        level_q[n] <= define_level_i;
         entry_pos_q[n] <= define_entry_pos_i;
       end
       if (entry_here) begin

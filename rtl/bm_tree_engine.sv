@@ -1,8 +1,9 @@
 // Integrity tree engine, which also holds the root. Every counter-block miss of the metadata
 // cache is filled through a verify walk, and every dirty counter block leaves the eviction buffer
 // only after an update walk has put its new tag into the tree. Verify walks run side by side in
-// the walk slots, while an update walk runs alone in slot 0, so no walk ever checks against an
-// entry that changes. An update walk goes first once the eviction buffer is more than half full.
+// the walk slots, one for every miss register, while an update walk runs alone in slot 0, so no
+// walk ever checks against an entry that changes. An update walk goes first once the eviction
+// buffer is more than half full.
 module bm_tree_engine
   import bm_pkg::*;
   import bm_tree_pkg::*;
@@ -102,7 +103,6 @@ module bm_tree_engine
   logic [WALK_SLOTS-1:0] define_valid;
   node_index_t define_index[WALK_SLOTS];
   line_addr_t define_line[WALK_SLOTS];
-  logic [WALK_SLOTS-1:0][TREE_LEVEL_W-1:0] define_level;
   logic [WALK_SLOTS-1:0][ENTRY_POS_W-1:0] define_entry_pos;
   logic [WALK_SLOTS-1:0] define_read;
   logic [WALK_SLOTS-1:0] define_grant;
@@ -218,7 +218,6 @@ module bm_tree_engine
         .define_valid_o    (define_valid[s]),
         .define_index_o    (define_index[s]),
         .define_line_o     (define_line[s]),
-        .define_level_o    (define_level[s]),
         .define_entry_pos_o(define_entry_pos[s]),
         .define_read_o     (define_read[s]),
         .define_ready_i    (define_grant[s] && define_ready),
@@ -254,9 +253,18 @@ module bm_tree_engine
 
   logic [WALK_SLOT_W-1:0] define_slot;
   logic [WALK_SLOT_W-1:0] job_slot;
+  logic [WALK_SLOT_W-1:0] fault_slot;
 
-  assign define_slot = define_valid[0] ? '0 : WALK_SLOT_W'(1);
-  assign job_slot = job_valid[0] ? '0 : WALK_SLOT_W'(1);
+  always_comb begin
+    define_slot = '0;
+    job_slot = '0;
+    fault_slot = '0;
+    for (int s = WALK_SLOTS - 1; s >= 0; s--) begin
+      if (define_valid[s]) define_slot = WALK_SLOT_W'(s);
+      if (job_valid[s]) job_slot = WALK_SLOT_W'(s);
+      if (fault_valid[s]) fault_slot = WALK_SLOT_W'(s);
+    end
+  end
 
   bm_tree_buffers u_buffers (
       .clk_i                  (clk_gated),
@@ -266,7 +274,6 @@ module bm_tree_engine
       .define_valid_i         (|define_valid),
       .define_index_i         (define_index[define_slot]),
       .define_line_i          (define_line[define_slot]),
-      .define_level_i         (define_level[define_slot]),
       .define_entry_pos_i     (define_entry_pos[define_slot]),
       .define_read_i          (define_read[define_slot]),
       .define_ready_o         (define_ready),
@@ -330,7 +337,7 @@ module bm_tree_engine
 
   always_ff @(posedge clk_gated) begin
     if (fault_load) begin
-      fault_q <= fault_valid[0] ? fault[0] : fault[1];
+      fault_q <= fault[fault_slot];
     end
   end
 

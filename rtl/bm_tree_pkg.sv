@@ -3,16 +3,19 @@ package bm_tree_pkg;
 
   import bm_pkg::*;
 
-  localparam int unsigned WALK_SLOTS = 2;
-  localparam int unsigned WALK_SLOT_W = 1;
+  // One walk slot for every two miss registers. Eight slots gained only 4% of random throughput
+  // over four, for almost twice the area, because update walks run alone and set the pace.
+  localparam int unsigned WALK_SLOTS = NUM_MSHRS / 2;
+  localparam int unsigned WALK_SLOT_W = $clog2(WALK_SLOTS);
   localparam int unsigned WALK_LEVELS = TREE_DEPTH_MAX;
   localparam int unsigned WALK_LEVEL_W = 3;
   localparam int unsigned NODE_BUFFERS = WALK_SLOTS * WALK_LEVELS;
   localparam int unsigned ENTRY_POS_W = 3;
   localparam int unsigned TREE_MSHR_W = $clog2(NUM_MSHRS);
+  localparam int unsigned READ_IDS = 2 ** ENG_INDEX_W;
 
-  // A node buffer is named by its walk slot and the level it holds, and the same number is the
-  // memory read index and the generation dest of that node
+  // A node buffer is named by its walk slot and the level it holds. The same number is the
+  // generation dest of that node, and the write index of an update walk, which runs in slot 0.
   typedef logic [WALK_SLOT_W+WALK_LEVEL_W-1:0] node_index_t;
   typedef logic [TAG_W-1:0] tree_entry_t;
 

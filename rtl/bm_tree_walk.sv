@@ -25,21 +25,20 @@ module bm_tree_walk
     output logic                         update_o,
 
     // Buffer setup and release
-    output logic                           define_valid_o,
-    output node_index_t                    define_index_o,
-    output line_addr_t                     define_line_o,
-    output logic        [TREE_LEVEL_W-1:0] define_level_o,
-    output logic        [ ENTRY_POS_W-1:0] define_entry_pos_o,
-    output logic                           define_read_o,
-    input  logic                           define_ready_i,
-    output logic                           release_o,
+    output logic                          define_valid_o,
+    output node_index_t                   define_index_o,
+    output line_addr_t                    define_line_o,
+    output logic        [ENTRY_POS_W-1:0] define_entry_pos_o,
+    output logic                          define_read_o,
+    input  logic                          define_ready_i,
+    output logic                          release_o,
     // Status of this slot's buffers
-    input  logic        [ WALK_LEVELS-1:0] arrived_i,
-    input  logic        [ WALK_LEVELS-1:0] err_i,
-    input  logic        [ WALK_LEVELS-1:0] tag_valid_i,
-    input  tag_t        [ WALK_LEVELS-1:0] tag_i,
-    input  tree_entry_t [ WALK_LEVELS-1:0] entry_i,
-    input  line_addr_t  [ WALK_LEVELS-1:0] line_i,
+    input  logic        [WALK_LEVELS-1:0] arrived_i,
+    input  logic        [WALK_LEVELS-1:0] err_i,
+    input  logic        [WALK_LEVELS-1:0] tag_valid_i,
+    input  tag_t        [WALK_LEVELS-1:0] tag_i,
+    input  tree_entry_t [WALK_LEVELS-1:0] entry_i,
+    input  line_addr_t  [WALK_LEVELS-1:0] line_i,
 
     // Check turn and root
     output logic                          check_request_o,
@@ -288,7 +287,6 @@ module bm_tree_walk
   assign define_valid_o = (state_q == WALK_DEFINE) && !(update_q && level_q != '0 && !arrived_i[0]);
   assign define_index_o = {WALK_SLOT_W'(SLOT), level_q[2:0]};
   assign define_line_o = level_base + node_of(page_q, level_q);
-  assign define_level_o = level_q;
   assign define_entry_pos_o = (level_q == '0) ? '0 : pos_of(page_q, level_q - 1'b1);
   assign define_read_o = !(update_q && level_q == '0);
 

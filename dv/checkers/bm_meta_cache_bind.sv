@@ -2,6 +2,7 @@
 bind bm_meta_cache bm_meta_cache_checker u_meta_cache_checker (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
+    .ctrl_fail_i(ctrl_fail_i),
     .cli_cache_req_valid_i(cli_cache_req_valid_i),
     .cli_cache_req_i(cli_cache_req_i),
     .cache_cli_req_ready_o(cache_cli_req_ready_o),

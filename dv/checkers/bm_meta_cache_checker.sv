@@ -4,6 +4,7 @@ module bm_meta_cache_checker
 (
     input logic                               clk_i,
     input logic                               rst_ni,
+    input logic                               ctrl_fail_i,
     input logic       [ NUM_META_CLIENTS-1:0] cli_cache_req_valid_i,
     input meta_req_t                          cli_cache_req_i          [NUM_META_CLIENTS],
     input logic       [ NUM_META_CLIENTS-1:0] cache_cli_req_ready_o,
@@ -228,8 +229,9 @@ module bm_meta_cache_checker
   ))
   else $error("fill request changed before it was taken");
 
+  // A write-back still waiting for its AW handshake is withdrawn when the fail state starts
   a_aw_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_fail_i)
       cache_mem_aw_valid_o && !mem_cache_aw_ready_i |=> cache_mem_aw_valid_o
       && $stable(
       cache_mem_aw_o
@@ -237,7 +239,7 @@ module bm_meta_cache_checker
   else $error("write-back request changed before it was taken");
 
   a_w_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_fail_i)
       cache_mem_w_valid_o && !mem_cache_w_ready_i |=> cache_mem_w_valid_o
       && $stable(
       cache_mem_w_o

@@ -214,7 +214,7 @@ module bm_tree_engine_checker
   else $error("clock gate open after %0d quiet cycles", IDLE_CYCLES);
   /* verilator lint_on TICKCOUNT */
 
-  c_two_walks :
+  c_every_slot_walks :
   cover property (@(posedge clk_i) disable iff (!rst_ni) slot_idle == '0);
 
   c_update_walk :

@@ -1,5 +1,6 @@
 -GCACHE_KB=4
 rtl/bm_pkg.sv
+rtl/bm_ram_pkg.sv
 rtl/bm_clock_gate.sv
 rtl/bm_ram_1rw.sv
 rtl/bm_ram_1r1w.sv

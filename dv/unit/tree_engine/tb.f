@@ -1,4 +1,5 @@
 rtl/bm_pkg.sv
+rtl/bm_ram_pkg.sv
 rtl/bm_tree_pkg.sv
 rtl/bm_clock_gate.sv
 rtl/bm_ram_1rw.sv

@@ -236,6 +236,7 @@ module tb_tree_engine #(
   int unsigned update_walks;
   int unsigned urgent_updates;
   int unsigned concurrent_cycles;
+  int unsigned most_walks;
 
   function automatic logic [AXI_DATA_W-1:0] expected_word(line_addr_t line,
                                                           logic [BEAT_W-1:0] word);
@@ -302,7 +303,8 @@ module tb_tree_engine #(
       update_walks += int'(cache_tree_update_valid && tree_cache_update_ready);
       urgent_updates += int'(cache_tree_update_valid && tree_cache_update_ready
                              && cache_tree_update_urgent);
-      concurrent_cycles += int'(u_tree.slot_idle == '0);
+      concurrent_cycles += int'($countones(~u_tree.slot_idle) > 2);
+      if ($countones(~u_tree.slot_idle) > most_walks) most_walks = $countones(~u_tree.slot_idle);
     end
   end
 
@@ -777,6 +779,7 @@ module tb_tree_engine #(
     update_walks = 0;
     urgent_updates = 0;
     concurrent_cycles = 0;
+    most_walks = 0;
     if (model_self_test() != 0) begin
       $error("libcrypto model self test failed");
       failed_groups++;
@@ -787,7 +790,7 @@ module tb_tree_engine #(
     run_update_faults();
 
     if (verify_walks == 0 || update_walks == 0 || urgent_updates == 0
-        || concurrent_cycles == 0) begin
+        || concurrent_cycles == 0 || most_walks < NUM_META_CLIENTS) begin
       memory.fail("a stimulus case was never reached");
     end
     report("stimulus coverage");
@@ -795,7 +798,8 @@ module tb_tree_engine #(
     $display("verify walks %0d, update walks %0d (%0d urgent), node reads %0d, node writes %0d",
              verify_walks, update_walks, urgent_updates, tree_port.reads_done,
              tree_port.writes_done);
-    $display("cycles with two walks running: %0d", concurrent_cycles);
+    $display("cycles with more than two walks running: %0d, most walks at once: %0d",
+             concurrent_cycles, most_walks);
     if (failed_groups == 0) begin
       $display("PASS tb_tree_engine");
     end else begin
