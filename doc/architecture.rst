@@ -178,7 +178,10 @@ a lookup that finds it waits for the B instead of taking it back, and memory
 always receives the content that the tree now holds for it. If the walk fails
 or is aborted, the entry is dropped without a write-back. In the fail state no
 write-back starts, and every entry whose write-back has not started is
-dropped. Verify and update requests are taken round robin, because a miss
+dropped. A write-back whose AW is still waiting in the memory port when
+the fail state starts is withdrawn and its entry dropped like the others. Its
+W beats cannot have left, because the memory port takes W beats only in AW
+order. Verify and update requests are taken round robin, because a miss
 register or entry that always lost to lower numbers waited for hundreds of
 thousands of cycles under heavy writes.
 
@@ -317,10 +320,15 @@ Tree engine
 -----------
 
 ``bm_tree_engine`` holds the root (8 entries of 64 bits in flops) and runs
-the walks. Each walk slot owns eight node buffers, one per tree level, in a
-small RAM. The buffer number (slot and level) is also the memory read index
-and the generation dest of the node, so responses find their buffer without a
-table.
+the walks. It has four walk slots (``WALK_SLOTS``, one for every two miss
+registers), and each slot owns eight node buffers, one per tree level, in a
+small RAM. The buffer number (slot and level) is also the generation dest of
+the node, so tag responses find their buffer without a table. Memory reads
+cannot use it as their index, because the memory port gives the engine only
+16 read IDs. Each node read therefore borrows a free read ID until its last
+beat, and a 16-entry table sends its beats to the right buffer. This also
+caps the engine at 16 node reads in flight, which is three verify walks at
+depth 5.
 
 A verify walk reads the counter block and every node above it up to the root,
 all at once. Each node is hashed on the MAC engine's generation port (kind
@@ -347,8 +355,9 @@ reusing a seed.
 
 An update walk runs alone in slot 0. It waits until every slot is free, and
 no verify walk starts until its last node write has its B, so no walk ever
-reads a node while it is being changed or written. Verify walks go first
-unless the eviction buffer is more than half full.
+reads a node while it is being changed or written. Its node writes use the
+level as their write index. Verify walks go first unless the eviction buffer
+is more than half full.
 
 Zeroization, or the fail state, aborts the running walks: they stop hashing,
 wait for their reads, answer their miss registers with errors and report
@@ -364,6 +373,26 @@ against (a node changed after its write-back has left) cannot arise. The cost
 is a walk of ``D`` reads and hashes for every counter-block miss and every
 dirty counter-block eviction, which the victim rule above keeps rare for
 streams.
+
+Walks limit random traffic over a large region. In the ``random_region``
+test (4,000 full-line reads and writes at random over 64 MiB, 16 KiB cache)
+nearly every request misses its counter block, and each dirty block that is
+evicted costs an update walk of about 480 cycles, during which nothing else
+walks. The test reaches 1.5% of the port with two walk slots, 1.7% with four
+and 1.8% with eight. We chose four, because eight nearly double the engine
+for 4% more throughput.
+
+=====  ======  =========  ==========================
+Slots  Cells   Registers  ``random_region`` cycles
+=====  ======  =========  ==========================
+2      16,181  3,894      1,069,224
+4      29,866  7,089      928,282
+8      56,614  13,458     890,641
+=====  ======  =========  ==========================
+
+The cell counts are synthesis estimates of the engine alone. The bound is the
+serialized update walk, which only caching tree nodes can lift, because every
+update walk reads and rewrites the shared top of the tree.
 
 Re-encryption sequencer
 -----------------------

@@ -89,8 +89,9 @@ First review
      - high
      - Verify walks run concurrently, one per counter-block miss. The bound
        from the 8 MSHRs is reported, not targeted.
-     - ``random_region`` (reported, 1.5% of the
-       port with two walk slots)
+     - ``random_region`` (reported, 1.7% of the
+       port with four walk slots); tree engine unit testbench (four walks
+       at once)
    * - R10
      - With unique downstream IDs, memory returns two reads of one upstream
        ID out of order, and about 3% of reads exceed 6 cycles.
@@ -231,7 +232,7 @@ Review of the tree engine and re-encryption as built
 ----------------------------------------------------
 
 The tree engine, the sequencer and the engine shares changed the plan (tree
-nodes are not cached, walks always reach the root, two walk slots, a victim
+nodes are not cached, walks always reach the root, two walk slots (now four), a victim
 rule that spares counter blocks), so they were reviewed again from the
 requirements and the documents alone.
 
@@ -287,8 +288,10 @@ requirements and the documents alone.
        of ``D`` reads, two walk slots and update walks that run alone, reads
        top out near 5.5% and writes near 1% of the port.
      - medium
-     - Not fixed. Caching tree nodes (walks ending at the first cached
-       ancestor) and one walk slot per miss register are the fix.
+     - Partly. The engine now has four walk slots (1.7% of the port in
+       ``random_region``). Caching tree nodes, so that walks end at the
+       first cached ancestor and update walks in a cached parent, is the
+       fix and is not built.
      - ``random_region`` (reported); known issue
    * - T6
      - Sequential reads over fresh pages also read ``D - 1`` nodes per
