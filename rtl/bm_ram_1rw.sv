@@ -16,91 +16,20 @@ module bm_ram_1rw #(
 );
 
 `ifdef SYNTHESIS
-  // Macro shapes
-  localparam int unsigned NUM_SHAPES = 5;
-  localparam int unsigned SHAPE_256X128 = 0;
-  localparam int unsigned SHAPE_256X64 = 1;
-  localparam int unsigned SHAPE_128X64 = 2;
-  localparam int unsigned SHAPE_64X256 = 3;
-  localparam int unsigned SHAPE_256X256 = 4;
-
-  function automatic int unsigned shape_depth(int unsigned shape);
-    case (shape)
-      SHAPE_128X64: return 128;
-      SHAPE_64X256: return 64;
-      default: return 256;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(int unsigned shape);
-    case (shape)
-      SHAPE_256X128: return 128;
-      SHAPE_64X256, SHAPE_256X256: return 256;
-      default: return 64;
-    endcase
-  endfunction
-
-  // Footprint from the LEF, in units of 0.01 um^2
-  function automatic int unsigned shape_area(int unsigned shape);
-    case (shape)
-      SHAPE_256X128: return 140448;
-      SHAPE_256X64: return 70224;
-      SHAPE_128X64: return 36115;
-      SHAPE_64X256: return 155610;
-      default: return 279300;
-    endcase
-  endfunction
-
-  function automatic int unsigned ceil_div(int unsigned value, int unsigned divisor);
-    return (value + divisor - 1) / divisor;
-  endfunction
-
-  function automatic int unsigned shape_count(int unsigned shape);
-    return ceil_div(DEPTH, shape_depth(shape)) * ceil_div(WIDTH, shape_width(shape));
-  endfunction
-
-  function automatic int unsigned best_shape();
-    int unsigned best = 0;
-    for (int unsigned shape = 1; shape < NUM_SHAPES; shape++) begin
-      if (shape_count(
-              shape
-          ) * shape_area(
-              shape
-          ) < shape_count(
-              best
-          ) * shape_area(
-              best
-          ) || (shape_count(
-              shape
-          ) * shape_area(
-              shape
-          ) == shape_count(
-              best
-          ) * shape_area(
-              best
-          ) && shape_count(
-              shape
-          ) < shape_count(
-              best
-          ))) begin
-        best = shape;
-      end
-    end
-    return best;
-  endfunction
+  import bm_ram_pkg::*;
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
-  localparam int unsigned SHAPE = best_shape();
-  localparam int unsigned MACRO_DEPTH = shape_depth(SHAPE);
-  localparam int unsigned MACRO_WIDTH = shape_width(SHAPE);
+  localparam int unsigned SHAPE = best_shape(PORTS_1RW, DEPTH, WIDTH);
+  localparam macro_shape_t MACRO = macro_shape(PORTS_1RW, SHAPE);
+  localparam int unsigned MACRO_DEPTH = MACRO.depth;
+  localparam int unsigned MACRO_WIDTH = MACRO.width;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned BANKS = ceil_div(DEPTH, MACRO_DEPTH);
   localparam int unsigned COLUMNS = ceil_div(WIDTH, MACRO_WIDTH);
   localparam int unsigned BANK_W = BANKS > 1 ? $clog2(BANKS) : 1;
   localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
 
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam bit USE_MACROS = DEPTH * WIDTH > FLOP_MAX_BITS;
+  localparam bit USE_MACROS = use_macros(DEPTH, WIDTH);
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif
@@ -147,7 +76,7 @@ module bm_ram_1rw #(
     // Macro array
     for (genvar row = 0; row < BANKS; row++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        if (SHAPE == SHAPE_256X128) begin : g_256x128
+        if (SHAPE == SHAPE_RAM_256X128) begin : g_256x128
           fakeram_256x128 u_macro (
               .clk   (clk_i),
               .ce_in (bank_enable[row]),
@@ -156,7 +85,7 @@ module bm_ram_1rw #(
               .wd_in (wdata_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out(bank_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (SHAPE == SHAPE_256X64) begin : g_256x64
+        end else if (SHAPE == SHAPE_RAM_256X64) begin : g_256x64
           fakeram_256x64 u_macro (
               .clk   (clk_i),
               .ce_in (bank_enable[row]),
@@ -165,7 +94,7 @@ module bm_ram_1rw #(
               .wd_in (wdata_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out(bank_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (SHAPE == SHAPE_128X64) begin : g_128x64
+        end else if (SHAPE == SHAPE_RAM_128X64) begin : g_128x64
           fakeram7_128x64 u_macro (
               .clk   (clk_i),
               .ce_in (bank_enable[row]),
@@ -174,7 +103,7 @@ module bm_ram_1rw #(
               .wd_in (wdata_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out(bank_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (SHAPE == SHAPE_64X256) begin : g_64x256
+        end else if (SHAPE == SHAPE_RAM_64X256) begin : g_64x256
           fakeram7_64x256 u_macro (
               .clk   (clk_i),
               .ce_in (bank_enable[row]),

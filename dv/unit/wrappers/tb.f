@@ -1,3 +1,4 @@
+rtl/bm_ram_pkg.sv
 rtl/bm_ram_1rw.sv
 rtl/bm_ram_1r1w.sv
 rtl/bm_clock_gate.sv

@@ -10,6 +10,7 @@ dv/macros/fakeram_256x64.sv
 dv/macros/fakeregfile_128x64.sv
 dv/macros/fakeregfile_32x46.sv
 dv/macros/fakeregfile_64x64.sv
+rtl/bm_ram_pkg.sv
 rtl/bm_ram_1rw.sv
 rtl/bm_ram_1r1w.sv
 rtl/bm_clock_gate.sv
