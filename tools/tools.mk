@@ -13,3 +13,7 @@ SYNTH_RUN := $(TOOLS_DIR)/synth.sh
 
 SIM_VERSION = poppy --version
 SYNTH_VERSION = gatesyn --version
+
+# Top parameters given on the make command line go to synthesis (make synth META_CACHE_KB=64)
+SYNTH_PARAMS ?= $(foreach name,META_CACHE_KB NUM_READ_TRACKERS,$(if $(value $(name)),$(name)=$(value $(name))))
+export SYNTH_PARAMS
