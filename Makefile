@@ -2,6 +2,7 @@
 
 include tools/tools.mk
 include model/model.mk
+include scripts/mutant_proof.mk
 
 BUILD := build
 

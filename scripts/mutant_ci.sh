@@ -34,6 +34,7 @@ mkdir -p "$results"
 killed=0
 survived=0
 waived=0
+proved=0
 timed_out=0
 broken=0
 
@@ -49,7 +50,10 @@ flush_results() {
     case ${statuses[$next_report]} in
       0) killed=$((killed + 1)) ;;
       1)
-        if [[ -n ${waivers[$next_report]} ]]; then
+        if [[ ${waivers[$next_report]} == proved* ]]; then
+          echo "$id: ${waivers[$next_report]}"
+          proved=$((proved + 1))
+        elif [[ -n ${waivers[$next_report]} ]]; then
           echo "$id: waived (${waivers[$next_report]})"
           waived=$((waived + 1))
         else
@@ -91,6 +95,6 @@ for index in "${!ids[@]}"; do
 done
 flush_results
 
-echo "mutants: ${#ids[@]} rows, $killed killed, $waived waived, $survived survived," \
-  "$timed_out timed out, $broken no build or line gone"
-[[ $survived -eq 0 && $timed_out -eq 0 && $broken -eq 0 ]]
+echo "mutants: ${#ids[@]} rows, $killed killed, $proved proved equivalent, $waived waived," \
+  "$survived survived, $timed_out timed out, $broken no build or line gone"
+[[ $survived -eq 0 && $timed_out -eq 0 && $broken -eq 0 && $waived -le 2 ]]
