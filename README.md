@@ -22,9 +22,13 @@ design is hand-written SystemVerilog for one 360 MHz clock on ASAP7.
  <------| 32 R / 16 W  |             | engine      |    |             |
         |              |<----------->+-------------+    |             |
         |              |             | bm_mac_     |<-->|             |
-        +---+----^-----+             | engine      |    +--+------^---+
-            |    |                   +------^------+       |      |
-        +---v----+--------------------------+--------------v------+--+
+        +---+----^--^--+             | engine      |    +--+---^--^---+
+            |    |  |                +--^------^---+       |   |  |
+            |    |  |  +----------------+-+    |      +----v---+--+--+
+            |    |  +->| bm_reenc_seq     |    +------| bm_tree_     |
+            |    |     +--------^---------+           | engine, root |
+            |    |              |                     +------^-------+
+        +---v----+--------------+----------------------------+----+
         |                       bm_mem_port                          |
         +--------------------------------+-----------------------------+
                                          v  AXI4 master to memory
@@ -44,6 +48,14 @@ design is hand-written SystemVerilog for one 360 MHz clock on ASAP7.
   beat, and three iterative AES cores for the tag masks.
 - Write-back metadata cache for counter blocks and MAC lines (4 to 64 KiB,
   4-way, 8 miss registers, 8-line eviction buffer).
+- Integrity tree over the counter blocks, 8-ary, 5 to 8 levels for regions of
+  64 MiB to 16 GiB, with the root on chip. Every counter block entering the
+  cache is verified by a walk to the root (four walks at once), every dirty
+  counter block leaving it updates the path first, and a zero entry stands
+  for a block that was never written, so protection starts without an
+  initialization sweep.
+- Page re-encryption on minor overflow, in the background with four line
+  slots of its own, holding only the requests to that page.
 - Bypass, protected and fail modes, key zeroization, a locked fault record and
   48-bit decrypted-byte and validated-byte counters. The register header is
   `include/bm_regs.h`.
