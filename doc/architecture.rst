@@ -192,6 +192,13 @@ memory round trips, while a MAC line costs one plain write and one fill. With
 plain pseudo-LRU the sequential throughput test reached 43% of the port, and
 with this rule it reaches 88.5%.
 
+The tag table (tags and classes of every way, 7,680 bits in the default build
+and 28,672 at 64 KiB) is the only register array over 4,096 bits. It is read
+and written by the decision stage, but the set of the next decision is known
+one cycle ahead, so it could sit in a 1R1W RAM read when the decision stage
+loads, with the row of a same-set commit forwarded. That move is not made
+yet.
+
 The counter manager prefetches ahead of sequential streams. A request whose
 MAC line follows the previous request's is a stream step, and each step
 prefetches the MAC line six ahead. The first stream step at line 16 or above
@@ -393,6 +400,15 @@ Slots  Cells   Registers  ``random_region`` cycles
 The cell counts are synthesis estimates of the engine alone. The bound is the
 serialized update walk, which only caching tree nodes can lift, because every
 update walk reads and rewrites the shared top of the tree.
+
+A read whose counter block misses waits for the whole verify walk: all node
+reads go out together, but the walk answers only when the slowest node has
+arrived, been hashed and checked, one level a cycle from the top. Against the
+80 to 140 cycle memory model, the reads of the ``r12`` test that fetch
+metadata add 235 cycles at the 99th percentile (p50 6), well above the 75
+cycles that a plain counter-block fill would cost. The walk itself is the
+wait that remains. Caching tree nodes would shorten it, because most walks
+would then stop one level up.
 
 Re-encryption sequencer
 -----------------------
