@@ -1,7 +1,8 @@
 // Blida-MEE top level. The request tracker owns the upstream AXI port and steers every protected
 // line through the counter manager, the pad engine and the MAC engine. The metadata cache holds
-// counter blocks and MAC lines, and the memory port merges data and metadata traffic onto the
-// downstream AXI port. Control holds the registers, the keys and the mode.
+// counter blocks and MAC lines and fills counter blocks only through the tree engine's walks. The
+// sequencer re-encrypts a page on minor overflow, and the memory port merges all of their traffic
+// onto the downstream AXI port. Control holds the registers, the keys and the mode.
 module bm_top
   import bm_pkg::*;
 #(
