@@ -71,8 +71,10 @@ and the review findings are in [doc/design_review.rst](doc/design_review.rst).
 make lint test elab      # what CI runs, with make mutants
 make model               # protocol models (rumur), outside CI
 make synth-units         # synthesis of the pad and MAC engines
-make synth               # synthesis of the default build
+make synth               # synthesis of the default build, per-unit table
+make synth META_CACHE_KB=64   # the same with the largest metadata cache
 make formal              # tracker intake proofs (SymbiYosys), outside CI
+make mutant-proof ID=M010     # equivalence proof of one mutant row, outside CI
 ```
 
 `make test` is the test command. It runs every unit testbench in the
@@ -93,24 +95,49 @@ from 80 to 140 cycles (110 on average).
 | Target | Required | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | added read latency with a counter hit, p99 over 10,000 random reads | at most 6 cycles | 6 cycles | `make test` (`latency`) |
-| sequential reads, share of the upstream peak | at least 80% | 85.8% | `make test` (`throughput`) |
-| enables outside control after 16 idle cycles | none | none of the 20 watched enables (the clock gates of the tracker, counter manager, pad engine, MAC engine, cache and memory port, and every RAM enable) | `make test` (`idle`) |
+| sequential reads, share of the upstream peak | at least 80% | 89.4% | `make test` (`throughput`) |
+| enables outside control after 16 idle cycles | none | none of the 24 watched enables (the clock gates of the nine units outside control and every RAM enable), after protected traffic, after a re-encryption and in bypass | `make test` (`idle`) |
 | AES stage-enable duty at 25% random load | at most 35% | 24.7% | `make test` (`aes_duty`) |
 | 360 MHz at the ASAP7 slow corner | no negative slack | synthesis estimate only, see below | `make synth` |
 
-Synthesis at 2,780 ps with the ASAP7 RVT slow-corner libraries:
+Reported figures without a target:
 
-| Build | Cells | Worst setup slack (synthesis estimate) | Make target |
+| Figure | Measured | Make target (test) |
+| --- | --- | --- |
+| uniform random full-line reads and writes over a 64 MiB region | 1.7% of the port | `make test` (`random_region`) |
+| added latency of reads that fetch metadata, mixed traffic | p50 6, p99 235 cycles | `make test` (`r12`) |
+
+Synthesis at 2,780 ps with the ASAP7 RVT slow-corner libraries (worst setup
+slack is the synthesis estimate, before placement):
+
+| Build | Cells | Registers | Worst setup slack | Make target |
+| --- | --- | --- | --- | --- |
+| whole default build (16 KiB cache) | 337,432 | 61,589 | +59 ps | `make synth` |
+| whole build with a 64 KiB cache | 410,407 | 82,242 | +77 ps | `make synth META_CACHE_KB=64` |
+| pad engine alone | 35,180 | | +304 ps | `make synth-units` |
+| MAC engine alone | 62,956 | | +26 ps | `make synth-units` |
+
+The 64 KiB figure was taken before the tree engine went from two walk slots
+to four, which added about 14,000 cells to it. Per unit in the default build
+(cells and registers, from `make synth`):
+
+| Unit | Cells | Registers | Macros |
 | --- | --- | --- | --- |
-| whole default build | 273,717, of which 49,688 registers | +105 ps | `make synth` |
-| pad engine alone | 34,351 | +42 ps | `make synth-units` |
-| MAC engine alone | 78,960 | +20 ps | `make synth-units` |
+| request tracker | 75,352 | 15,347 | 4 fakeregfile_128x64, 10 fakeregfile_64x64 |
+| metadata cache | 70,665 | 18,762 | 4 fakeram_256x128 |
+| MAC engine | 65,522 | 8,395 | |
+| pad engine | 35,811 | 2,932 | |
+| tree engine | 29,055 | 7,089 | 2 fakeregfile_128x64 |
+| sequencer | 15,792 | 3,425 | |
+| memory port | 12,621 | 2,267 | |
+| counter manager | 12,055 | 2,300 | |
+| control | 3,518 | 1,042 | |
+| MAC and pad shares, reset synchronizer | 104 | 30 | |
+| top-level glue | 16,937 | 0 | |
 
-The default build uses 4 fakeram_256x128 macros (cache data, one per way),
-4 fakeregfile_128x64 (read data and pad buffers) and 10 fakeregfile_64x64
-(write-side buffers). Placement and routing (`make pnr`), equivalence of the
-routed netlist and the gate-level run have not been done yet, so the clock
-target is not yet signed off.
+Placement and routing (`make pnr`), equivalence of the routed netlist and the
+gate-level run have not been done yet, so the clock target is not yet signed
+off.
 
 The protocol models pass (`make model`, about five minutes, outside CI), and
 the tracker intake's ordering proofs pass (`make formal`, about two minutes:
@@ -119,30 +146,35 @@ proof of per-ID order at depth 14).
 
 ## Known issues
 
-- The integrity tree engine and the page re-encryption sequencer are not
-  built yet. Counter blocks are therefore filled from memory without
-  verification, so a replay of a whole line together with its tag and its
-  counter block is not detected, and a write that finds its minor at 127 is
-  answered SLVERR and changes nothing.
-- Without the tree's zero-entry rule, a second protected session reads the
-  counter blocks the first session left in memory and gets SLVERR where the
-  specification gives zeros (test `new_session`, listed in
-  `dv/known_failures.txt`).
-- A read with resident metadata that follows a same-ID read which missed its
-  metadata must wait for it, so in mixed traffic with 10% metadata misses the
-  added latency reaches 14 cycles at the 99th percentile against the target
-  of 6 (test `r12`, listed in `dv/known_failures.txt`). The target itself is
-  met where every read has a counter hit (`latency`).
+- Tree nodes are not kept in the metadata cache. Every verify walk reads all
+  levels up to the root and every update walk rewrites the whole path, so the
+  plan's probe for the first cached ancestor, the insertion of verified nodes
+  and the pin and freeze rules that go with them are not built. As a result,
+  uniform random traffic over a 64 MiB region reaches 1.7% of the port
+  (`random_region`, reported), reads that fetch metadata add 235 cycles at
+  the 99th percentile in `r12` (reported), and sequential reads over fresh
+  pages at depth 8 have a ceiling near 80% (the `throughput` test runs at
+  depth 5).
+- The tree engine runs four walks at once, not one per miss register, and the
+  16 engine read IDs cap it at 16 node reads in flight.
+- The metadata cache's tag table (7,680 bits) is kept in flops, above the
+  4,096 bits that the RAM wrappers keep in flops. It can move to a 1R1W RAM.
 - Reads behind a pending write to their line wait for the write's downstream
   response. Forwarding from the write buffer, which the specification
   allows, is not built.
-- If the metadata cache answers a counter increment's own word write with an
-  error, the counter manager has already reported the increment as done. No
-  test reaches this case yet.
-- Line and branch coverage, the layout, equivalence checking and the
-  gate-level run are not set up yet. Uniform random traffic over a whole
-  64 MiB region (bounded by the 8 miss registers) is not measured yet.
-- 28 of the 30 mutants are drawn. The shares of the tree engine and the
-  sequencer follow with those units. Three rows are waived as equivalent,
-  each with its reason in `dv/mutants/mutants.tsv`, one more than the two
-  that are allowed. The third (M018) still needs an equivalence proof.
+- The tracker's read and pad buffers are RAMs and keep their pads after a
+  zeroization until they are overwritten.
+- The r12 traffic meets the 6-cycle p99 with its listed seed (23). With seed
+  123 the same traffic gives 14 cycles, because armed reads and reads that
+  waited for their metadata compete for the upstream R channel.
+- Not tested at the top level: a fail-state entry during a re-encryption, a
+  failed write of the sequencer's new counter block (fatal by design), and a
+  metadata write-back withdrawn at the fail state (`tree_tamper_fail` has no
+  write-back in flight at that moment). The top-level scoreboard checks
+  VALIDATED in the re-encryption tests but does not model DECRYPTED.
+- Mutants: 30 rows, M010 proved equivalent (`make mutant-proof ID=M010`),
+  M018 proved only for a 4 KiB cache (the 16 KiB proof does not finish in 30
+  minutes) and M023 without a proof. Both are waived with their reasons in
+  `dv/mutants/mutants.tsv`, the two that are allowed.
+- Line and branch coverage, the layout (`make pnr`), equivalence checking of
+  netlists and the gate-level run are not set up yet.
