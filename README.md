@@ -113,13 +113,14 @@ slack is the synthesis estimate, before placement):
 | Build | Cells | Registers | Worst setup slack | Make target |
 | --- | --- | --- | --- | --- |
 | whole default build (16 KiB cache) | 337,432 | 61,589 | +59 ps | `make synth` |
-| whole build with a 64 KiB cache | 410,407 | 82,242 | +77 ps | `make synth META_CACHE_KB=64` |
+| whole build with a 64 KiB cache | 425,964 | 85,474 | +7 ps | `make synth META_CACHE_KB=64` |
 | pad engine alone | 35,180 | | +304 ps | `make synth-units` |
 | MAC engine alone | 62,956 | | +26 ps | `make synth-units` |
 
-The 64 KiB figure was taken before the tree engine went from two walk slots
-to four, which added about 14,000 cells to it. Per unit in the default build
-(cells and registers, from `make synth`):
+At 64 KiB the cache grows to 160,101 cells and 42,647 registers, and the
+latest path runs from the cache's decision-stage request register to a walk
+slot's page register in the tree engine, with 7 ps to spare. Per unit in the
+default build (cells and registers, from `make synth`):
 
 | Unit | Cells | Registers | Macros |
 | --- | --- | --- | --- |
