@@ -49,6 +49,7 @@ module bm_req_tracker_checker
     input line_addr_t [NUM_WRITE_TRACKERS-1:0] wr_active_line,
     input logic                                rd_done_valid,
     input logic       [       READ_SLOT_W-1:0] rd_done_slot,
+    input logic       [            S_ID_W-1:0] rd_done_id,
     input logic       [NUM_WRITE_TRACKERS-1:0] rd_dep_q              [NUM_READ_TRACKERS],
     // services
     input logic                                trk_ctr_valid_o,
@@ -57,6 +58,13 @@ module bm_req_tracker_checker
     input logic                                trk_mem_ar_valid_o,
     input dn_ar_t                              trk_mem_ar_o,
     input logic                                mem_trk_ar_ready_i,
+    input dn_r_t                               mem_data_r_i,
+    input logic                                trk_mem_aw_valid_o,
+    input dn_aw_t                              trk_mem_aw_o,
+    input logic                                mem_trk_aw_ready_i,
+    input dn_b_t                               mem_trk_b_i,
+    input line_ctr_t                           ctr_trk_rsp_ctr,
+    input logic       [        META_TAG_W-1:0] cache_trk_rsp_tag,
     input logic       [                   1:0] tag_valid,
     input logic       [                   1:0] open_valid,
     // clock gate
@@ -133,14 +141,32 @@ module bm_req_tracker_checker
   no_accept_after_reset :
   assert property (@(posedge clk_i) $rose(rst_ni) |-> !s_axi_arready_o && !s_axi_awready_o);
 
-  // Response bookkeeping per ID
+  // Response bookkeeping per ID. The queues hold the length and the tracker of every open read
+  // in request order.
 
   int unsigned writes_open[NUM_IDS];
   int unsigned read_len[NUM_IDS][$];
   int unsigned read_slot[NUM_IDS][$];
+  int unsigned finish_slot[NUM_IDS][$];
   int unsigned beat_count;
   logic burst_open;
   logic [S_ID_W-1:0] burst_id;
+  logic r_has_request;
+  logic r_last_expected;
+  logic b_has_request;
+  logic done_is_oldest;
+  logic r_finish_known;
+  int unsigned r_finish_slot;
+
+  always_comb begin
+    r_has_request = read_len[s_axi_rid_o].size() > 0;
+    r_last_expected = r_has_request && beat_count == read_len[s_axi_rid_o][0];
+    b_has_request = writes_open[s_axi_bid_o] > 0 || aw_fire && s_axi_awid_i == s_axi_bid_o;
+    done_is_oldest = read_slot[rd_done_id].size() > 0
+        && read_slot[rd_done_id][0] == int'(rd_done_slot);
+    r_finish_known = finish_slot[s_axi_rid_o].size() > 0;
+    r_finish_slot = r_finish_known ? finish_slot[s_axi_rid_o][0] : 0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -148,65 +174,38 @@ module bm_req_tracker_checker
         writes_open[i] <= 0;
         read_len[i].delete();
         read_slot[i].delete();
+        finish_slot[i].delete();
       end
       beat_count <= 0;
       burst_open <= 1'b0;
+      burst_id   <= '0;
     end else begin
       if (ar_fire) begin
         read_len[s_axi_arid_i].push_back(int'(s_axi_arlen_i));
         read_slot[s_axi_arid_i].push_back(int'(rd_alloc_slot));
+        finish_slot[s_axi_arid_i].push_back(int'(rd_alloc_slot));
       end
       if (aw_fire) writes_open[s_axi_awid_i] <= writes_open[s_axi_awid_i] + 1;
       if (r_fire) begin
-        // exactly one response, RLAST on the last beat
-        r_for_request :
-        assert (read_len[s_axi_rid_o].size() > 0)
-        else $error("R beat for ID %0d with no read outstanding", s_axi_rid_o);
-        if (read_len[s_axi_rid_o].size() > 0) begin
-          rlast_on_last_beat :
-          assert (s_axi_rlast_o == (beat_count == read_len[s_axi_rid_o][0]))
-          else
-            $error(
-                "RLAST %0d on beat %0d of %0d",
-                s_axi_rlast_o,
-                beat_count,
-                read_len[s_axi_rid_o][0] + 1
-            );
-        end
-        // no interleaving
-        if (burst_open) begin
-          r_not_interleaved :
-          assert (s_axi_rid_o == burst_id)
-          else $error("R of ID %0d inside a burst of ID %0d", s_axi_rid_o, burst_id);
-        end
         if (s_axi_rlast_o) begin
           beat_count <= 0;
           burst_open <= 1'b0;
           if (read_len[s_axi_rid_o].size() > 0) void'(read_len[s_axi_rid_o].pop_front());
+          if (finish_slot[s_axi_rid_o].size() > 0) void'(finish_slot[s_axi_rid_o].pop_front());
         end else begin
           beat_count <= beat_count + 1;
           burst_open <= 1'b1;
           burst_id   <= s_axi_rid_o;
         end
       end
-      if (b_fire) begin
-        b_for_request :
-        assert (writes_open[s_axi_bid_o] > 0 || aw_fire && s_axi_awid_i == s_axi_bid_o)
-        else $error("B for ID %0d with no write outstanding", s_axi_bid_o);
+      if (b_fire && writes_open[s_axi_bid_o] > 0) begin
         writes_open[s_axi_bid_o] <= writes_open[s_axi_bid_o] - 1
             + ((aw_fire && s_axi_awid_i == s_axi_bid_o) ? 1 : 0);
       end
-      // per-ID order: a read finishes upstream only as the oldest of its ID
       if (rd_done_valid) begin
         for (int i = 0; i < NUM_IDS; i++) begin
           foreach (read_slot[i][k]) begin
             if (read_slot[i][k] == int'(rd_done_slot)) begin
-              r_id_order :
-              assert (k == 0)
-              else
-                $error(
-                    "read slot %0d of ID %0d finished ahead of %0d older ones", rd_done_slot, i, k
-                );
               read_slot[i].delete(k);
               break;
             end
@@ -215,6 +214,30 @@ module bm_req_tracker_checker
       end
     end
   end
+
+  // Exactly one response per accepted request, RLAST on the last beat, no interleaving
+  r_for_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire |-> r_has_request)
+  else $error("R beat for ID %0d with no read outstanding", s_axi_rid_o);
+
+  rlast_on_last_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_fire && r_has_request |-> s_axi_rlast_o == r_last_expected)
+  else $error("RLAST %0d on beat %0d", s_axi_rlast_o, beat_count);
+
+  r_not_interleaved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_fire && burst_open |-> s_axi_rid_o == burst_id)
+  else $error("R of ID %0d inside a burst of ID %0d", s_axi_rid_o, burst_id);
+
+  b_for_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> b_has_request)
+  else $error("B for ID %0d with no write outstanding", s_axi_bid_o);
+
+  // Per-ID order: a read finishes upstream only as the oldest of its ID
+  r_id_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_done_valid |-> done_is_oldest)
+  else $error("read slot %0d of ID %0d finished ahead of an older one", rd_done_slot, rd_done_id);
 
   // Same-line order, kept here from the request stream alone
 
@@ -293,6 +316,169 @@ module bm_req_tracker_checker
     end
   end
 
+  // Same-line order seen from the ports, the twin of the whole-tracker proof. A write is pending
+  // until its downstream B, or until it ends without a downstream write. A read has settled
+  // once its data, its counter and its stored tag are in (no tag for a counter error or an
+  // unwritten line), or once it has finished upstream.
+
+  logic mem_aw_fire;
+  logic [NUM_WRITE_TRACKERS-1:0] line_write_pending_q;
+  logic [NUM_WRITE_TRACKERS-1:0] line_write_aw_sent_q;
+  logic [NUM_WRITE_TRACKERS-1:0] line_write_end;
+  logic [N-1:0] line_read_open_q;
+  logic [N-1:0] line_read_data_q;
+  logic [N-1:0] line_read_ctr_q;
+  logic [N-1:0] line_read_skip_q;
+  logic [N-1:0] line_read_tag_q;
+  logic [N-1:0] line_read_settled;
+  logic [N-1:0] line_read_finish;
+  logic [NUM_WRITE_TRACKERS-1:0] line_read_waits_q[N];
+  logic [NUM_WRITE_TRACKERS-1:0] line_write_waits_write_q[NUM_WRITE_TRACKERS];
+  logic [N-1:0] line_write_waits_read_q[NUM_WRITE_TRACKERS];
+  logic [NUM_WRITE_TRACKERS-1:0] line_alloc_read_waits;
+  logic [NUM_WRITE_TRACKERS-1:0] line_alloc_write_waits_write;
+  logic [N-1:0] line_alloc_write_waits_read;
+  logic [NUM_WRITE_TRACKERS-1:0] line_write_waits;
+  line_addr_t rd_alloc_line;
+  line_addr_t wr_alloc_line;
+
+  assign mem_aw_fire   = trk_mem_aw_valid_o && mem_trk_aw_ready_i;
+  assign rd_alloc_line = rd_alloc_req.addr[AXI_ADDR_W-1:LINE_OFFSET_W];
+  assign wr_alloc_line = wr_alloc_req.addr[AXI_ADDR_W-1:LINE_OFFSET_W];
+
+  for (genvar w = 0; w < NUM_WRITE_TRACKERS; w++) begin : g_line_write
+    assign line_write_end[w] = line_write_pending_q[w] && (mem_trk_b_valid_i
+        && mem_trk_b_i.slot == WRITE_SLOT_W'(w) || wr_done[w] && !line_write_aw_sent_q[w]);
+    assign line_write_waits[w] = line_write_waits_write_q[w] != '0
+        || line_write_waits_read_q[w] != '0;
+  end
+
+  for (genvar s = 0; s < N; s++) begin : g_line_read
+    assign line_read_settled[s] = !line_read_open_q[s]
+        || line_read_data_q[s] && line_read_ctr_q[s] && (line_read_tag_q[s] || line_read_skip_q[s]);
+    assign line_read_finish[s] = r_fire && s_axi_rlast_o && r_finish_known && r_finish_slot == s;
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WRITE_TRACKERS; w++) begin
+      line_alloc_read_waits[w] = line_write_pending_q[w] && !line_write_end[w]
+          && wr_active_line[w] == rd_alloc_line;
+      line_alloc_write_waits_write[w] = line_write_pending_q[w] && !line_write_end[w]
+          && wr_active_line[w] == wr_alloc_line;
+    end
+    if (wr_alloc_valid && wr_alloc_req.kind == TRK_PROTECTED && wr_alloc_line == rd_alloc_line) begin
+      line_alloc_read_waits[wr_alloc_slot] = 1'b1;
+    end
+    if (rd_alloc_req.kind != TRK_PROTECTED) line_alloc_read_waits = '0;
+    for (int s = 0; s < N; s++) begin
+      line_alloc_write_waits_read[s] = !line_read_settled[s] && !line_read_finish[s]
+          && rd_active_line[s] == wr_alloc_line;
+    end
+    if (wr_alloc_req.kind != TRK_PROTECTED) begin
+      line_alloc_write_waits_write = '0;
+      line_alloc_write_waits_read  = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_write_pending_q <= '0;
+      line_write_aw_sent_q <= '0;
+      line_read_open_q <= '0;
+      line_read_data_q <= '0;
+      line_read_ctr_q <= '0;
+      line_read_skip_q <= '0;
+      line_read_tag_q <= '0;
+      for (int s = 0; s < N; s++) line_read_waits_q[s] <= '0;
+      for (int w = 0; w < NUM_WRITE_TRACKERS; w++) begin
+        line_write_waits_write_q[w] <= '0;
+        line_write_waits_read_q[w]  <= '0;
+      end
+    end else begin
+      line_write_pending_q <= line_write_pending_q & ~line_write_end;
+      for (int w = 0; w < NUM_WRITE_TRACKERS; w++) begin
+        line_write_waits_write_q[w] <= line_write_waits_write_q[w] & ~line_write_end;
+        line_write_waits_read_q[w]  <= line_write_waits_read_q[w]
+            & ~(line_read_settled | line_read_finish);
+      end
+      if (mem_aw_fire && !trk_mem_aw_o.pass) line_write_aw_sent_q[trk_mem_aw_o.slot] <= 1'b1;
+      for (int s = 0; s < N; s++) begin
+        line_read_waits_q[s] <= line_read_waits_q[s] & ~line_write_end;
+        if (mem_data_r_valid_i && !mem_data_r_i.pass && mem_data_r_i.last
+            && mem_data_r_i.slot == chk_slot_t'(s)) begin
+          line_read_data_q[s] <= 1'b1;
+        end
+        if (ctr_trk_valid_i && ctr_trk_rsp_slot == chk_slot_t'(s)) begin
+          line_read_ctr_q[s]  <= 1'b1;
+          line_read_skip_q[s] <= ctr_trk_rsp_err || ctr_trk_rsp_ctr == '0;
+        end
+        if (cache_trk_rsp_valid_i && cache_trk_rsp_tag == META_TAG_W'(s)) begin
+          line_read_tag_q[s] <= 1'b1;
+        end
+        if (line_read_finish[s]) line_read_open_q[s] <= 1'b0;
+      end
+      if (rd_alloc_valid) begin
+        line_read_open_q[rd_alloc_slot]  <= rd_alloc_req.kind == TRK_PROTECTED;
+        line_read_data_q[rd_alloc_slot]  <= 1'b0;
+        line_read_ctr_q[rd_alloc_slot]   <= 1'b0;
+        line_read_skip_q[rd_alloc_slot]  <= 1'b0;
+        line_read_tag_q[rd_alloc_slot]   <= 1'b0;
+        line_read_waits_q[rd_alloc_slot] <= line_alloc_read_waits;
+      end
+      if (wr_alloc_valid) begin
+        line_write_pending_q[wr_alloc_slot] <= wr_alloc_req.kind == TRK_PROTECTED;
+        line_write_aw_sent_q[wr_alloc_slot] <= 1'b0;
+        line_write_waits_write_q[wr_alloc_slot] <= line_alloc_write_waits_write;
+        line_write_waits_read_q[wr_alloc_slot] <= line_alloc_write_waits_read;
+      end
+    end
+  end
+
+  logic ctr_from_write;
+  logic ar_from_write;
+  logic [WRITE_SLOT_W-1:0] ctr_write_slot;
+  logic [WRITE_SLOT_W-1:0] ar_write_slot;
+  logic read_ar_clear;
+
+  assign ctr_from_write = trk_ctr_req_o.slot >= chk_slot_t'(CHK_SLOT_WRITE_BASE);
+  assign ctr_write_slot = WRITE_SLOT_W'(trk_ctr_req_o.slot);
+  assign ar_from_write = trk_mem_ar_o.slot >= chk_slot_t'(CHK_SLOT_WRITE_BASE);
+  assign ar_write_slot = WRITE_SLOT_W'(trk_mem_ar_o.slot);
+  assign read_ar_clear = (rd_alloc_valid && rd_alloc_slot == ar_read_slot) ?
+      line_alloc_read_waits == '0 : line_read_waits_q[ar_read_slot] == '0;
+
+  line_read_after_write_response :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || cfg_i.fail)
+      ar_read_fire |-> read_ar_clear)
+  else $error("read slot %0d reads its line before an older write has its response", ar_read_slot);
+
+  line_write_counter_after_older :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || cfg_i.fail)
+      trk_ctr_valid_o && ctr_trk_ready_i && ctr_from_write |-> !line_write_waits[ctr_write_slot])
+  else
+    $error("write slot %0d uses its counter before the older requests of its line", ctr_write_slot);
+
+  line_write_read_after_older :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || cfg_i.fail)
+      trk_mem_ar_valid_o && mem_trk_ar_ready_i && ar_from_write |-> !line_write_waits[ar_write_slot])
+  else
+    $error(
+        "write slot %0d reads its old line before the older requests of its line", ar_write_slot
+    );
+
+  line_write_aw_after_older :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || cfg_i.fail)
+      mem_aw_fire && !trk_mem_aw_o.pass |-> !line_write_waits[trk_mem_aw_o.slot])
+  else
+    $error(
+        "write slot %0d goes downstream before the older requests of its line", trk_mem_aw_o.slot
+    );
+
+  line_write_aw_while_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || cfg_i.fail)
+      mem_aw_fire && !trk_mem_aw_o.pass |-> line_write_pending_q[trk_mem_aw_o.slot])
+  else $error("write slot %0d goes downstream after it has ended", trk_mem_aw_o.slot);
+
   // Services without a ready never collide
   tag_one_side :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(&tag_valid));
@@ -362,7 +548,7 @@ module bm_req_tracker_checker
     logic waits;
     logic starts;
 
-    assign waits = u_read.u_rresp.displaced_req[s] && u_read.u_rresp.path_free;
+    assign waits  = u_read.u_rresp.displaced_req[s] && u_read.u_rresp.path_free;
     assign starts = u_read.u_rresp.first_go && (u_read.u_rresp.first_index == s);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -400,19 +586,26 @@ module bm_req_tracker_checker
 
   a_seq_block_after_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni || cfg_i.fail)
-      ovf_fire |=> seq_trk_block_valid_i && seq_trk_block_page_i == $past(trk_seq_ovf_page_o))
+      ovf_fire |=> seq_trk_block_valid_i && seq_trk_block_page_i == $past(
+      trk_seq_ovf_page_o
+  ))
   else $error("page not blocked in the cycle after its overflow was taken");
 
   a_block_page_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_trk_block_valid_i && $past(seq_trk_block_valid_i) |-> $stable(seq_trk_block_page_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_trk_block_valid_i && $past(
+      seq_trk_block_valid_i
+  ) |-> $stable(
+      seq_trk_block_page_i
+  ))
   else $error("blocked page changed while blocked");
 
   // Overflow requests
   a_ovf_held_until_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni || cfg_i.fail)
       trk_seq_ovf_valid_o && !seq_trk_ovf_ready_i |=> trk_seq_ovf_valid_o
-      && $stable(trk_seq_ovf_page_o))
+      && $stable(
+      trk_seq_ovf_page_o
+  ))
   else $error("overflow request withdrawn or changed before it was taken");
 
   a_ovf_other_page :
@@ -465,8 +658,9 @@ module bm_req_tracker_checker
 
   // Users of the blocked page
   a_busy_only_while_blocked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      trk_seq_page_busy_o |-> $past(seq_trk_block_valid_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trk_seq_page_busy_o |-> $past(
+      seq_trk_block_valid_i
+  ))
   else $error("page busy without a blocked page");
 
   a_busy_covers_users :
@@ -482,12 +676,16 @@ module bm_req_tracker_checker
   // Increment answers. An error ends the write at once, and an overflow never does.
   a_incr_error_ends_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      incr_answer && ctr_trk_rsp_err |=> wr_done[$past(rsp_write_slot)])
+      incr_answer && ctr_trk_rsp_err |=> wr_done[$past(
+      rsp_write_slot
+  )])
   else $error("write goes on after its increment answered an error");
 
   a_incr_overflow_retries :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      incr_answer && ctr_trk_rsp_overflow && !ctr_trk_rsp_err |=> !wr_done[$past(rsp_write_slot)])
+      incr_answer && ctr_trk_rsp_overflow && !ctr_trk_rsp_err |=> !wr_done[$past(
+      rsp_write_slot
+  )])
   else $error("write ended by an overflowing increment");
 
   c_ovf_taken :
@@ -593,6 +791,18 @@ module bm_req_tracker_checker
   cover property (@(posedge clk_i) disable iff (!rst_ni) $fell(clock_enable));
 
   logic unused_checker;
-  assign unused_checker = ^{s_axi_wvalid_i, s_axi_wready_o, s_axi_wlast_i, open_valid};
+  assign unused_checker = ^{
+    s_axi_wvalid_i,
+    s_axi_wready_o,
+    s_axi_wlast_i,
+    open_valid,
+    rd_alloc_req,
+    wr_alloc_req,
+    trk_ctr_req_o,
+    trk_mem_ar_o,
+    mem_data_r_i,
+    trk_mem_aw_o,
+    mem_trk_b_i
+  };
 
 endmodule

@@ -22,6 +22,8 @@ dv/checkers/bm_ctrl_checker.sv
 dv/checkers/bm_ctrl_bind.sv
 dv/checkers/bm_meta_cache_checker.sv
 dv/checkers/bm_meta_cache_bind.sv
+dv/checkers/bm_meta_mshr_checker.sv
+dv/checkers/bm_meta_mshr_bind.sv
 dv/checkers/bm_req_tracker_checker.sv
 dv/checkers/bm_req_tracker_bind.sv
 dv/checkers/bm_trk_write_checker.sv

@@ -12,6 +12,8 @@ rtl/bm_meta_replay.sv
 rtl/bm_meta_cache.sv
 dv/checkers/bm_meta_cache_checker.sv
 dv/checkers/bm_meta_cache_bind.sv
+dv/checkers/bm_meta_mshr_checker.sv
+dv/checkers/bm_meta_mshr_bind.sv
 dv/unit/meta_cache/meta_cache_if.sv
 dv/unit/meta_cache/meta_cache_tb_pkg.sv
 dv/unit/meta_cache/tb_meta_cache.sv
