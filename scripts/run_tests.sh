@@ -15,6 +15,19 @@ failed=0
 known=0
 known_list=dv/known_failures.txt
 
+# Every Verilator run writes line, branch and cover-point data for make coverage
+coverage_dir=$build/coverage
+coverage_build=(--coverage-line --coverage-user)
+rm -rf "$coverage_dir"
+mkdir -p "$coverage_dir"
+: >"$coverage_dir/expected"
+
+coverage_file() {
+  local file=$coverage_dir/${1//\//_}.dat
+  echo "$file" >>"$coverage_dir/expected"
+  echo "+verilator+coverage+file+$file"
+}
+
 is_known() {
   [[ -f $known_list ]] || return 1
   local pattern
@@ -112,7 +125,8 @@ for unit_dir in dv/unit/*/; do
         "$sim_run" "$dir/sim_$seed" "$top" "$seed" "$list" "${c_files[@]}"
     done
     add_job "$name:verilator:${seeds[0]}" "$dir/verilator.log" "" \
-      scripts/verilator_run.sh "$dir/verilator" "$top" "${seeds[0]}" "$list" "${c_files[@]}"
+      scripts/verilator_run.sh "$dir/verilator" "$top" "${seeds[0]}" "$list" "${c_files[@]}" -- \
+      "${coverage_build[@]}" "$(coverage_file "$name")"
   done
 done
 
@@ -131,28 +145,38 @@ if [[ $top_present -eq 1 && ${#missing[@]} -gt 0 ]]; then
 elif [[ $top_present -eq 1 ]]; then
   read_c_files dv/top/c_files
 
+  # The test-plan cover points go into both simulators until tb.f lists them itself
+  cover_list=()
+  if ! grep -q 'dv/coverage/cover.f' dv/top/tb.f; then
+    cover_list=(-f dv/coverage/cover.f)
+  fi
+
   while read -r test seed overrides; do
     [[ -z $test || $test == \#* ]] && continue
     dir=$build/top/$test
     # shellcheck disable=SC2086
     add_job "top/$test:sim:$seed" "$dir/sim_$seed.log" "" \
       "$sim_run" "$dir/sim_$seed" tb_top "$seed" dv/top/tb.f "${c_files[@]}" -- \
-      +TEST="$test" $overrides
+      "${cover_list[@]}" +TEST="$test" $overrides
   done <dv/top/tests.txt
 
-  # One Verilator build serves every listed test, so parameter overrides are refused
+  # One Verilator build serves every listed test, so only plusargs may follow a test
   top_build=${#job_ids[@]}
   add_job "" "$build/top/verilator.log" "" env BUILD_THREADS="$(nproc)" \
-    scripts/verilator_run.sh --build-only "$build/top/verilator" tb_top 1 dv/top/tb.f "${c_files[@]}"
+    scripts/verilator_run.sh --build-only "$build/top/verilator" tb_top 1 dv/top/tb.f "${c_files[@]}" \
+    -- "${coverage_build[@]}" "${cover_list[@]}"
   while read -r test seed overrides; do
     [[ -z $test || $test == \#* ]] && continue
     id=top/$test:verilator:$seed
     log=$build/top/$test/verilator_$seed.log
-    if [[ -n $overrides ]]; then
-      add_broken "$id" "$log" "dv/top/verilator_tests.txt takes no overrides ($overrides)"
+    plusargs=()
+    read -ra plusargs <<<"$overrides"
+    if [[ " $overrides" == *" -"* ]]; then
+      add_broken "$id" "$log" "dv/top/verilator_tests.txt takes plusargs only ($overrides)"
     else
       add_job "$id" "$log" "$top_build" \
-        "$build/top/verilator/Vtb_top" +verilator+seed+"$seed" +SEED="$seed" +TEST="$test"
+        "$build/top/verilator/Vtb_top" +verilator+seed+"$seed" +SEED="$seed" +TEST="$test" \
+        "${plusargs[@]}" "$(coverage_file "top/$test:$seed")"
     fi
   done <dv/top/verilator_tests.txt
 fi
@@ -231,4 +255,5 @@ flush_results
 
 [[ $known -gt 0 ]] && echo "$known known-failing (dv/known_failures.txt)"
 echo "$passed passed, $failed failed"
+echo "make test of $(date -u '+%F %T') UTC, $passed passed, $failed failed" >"$coverage_dir/finished"
 [[ $failed -eq 0 ]]

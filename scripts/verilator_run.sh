@@ -32,10 +32,13 @@ for arg in "$@"; do
   fi
 done
 
+# Run-time code is optimised and set-up code is not. Coverage puts one registration call per
+# point into the set-up code, which takes gcc many minutes at -O1 on the top-level testbench.
 svdpi_dir=$(verilator --getenv VERILATOR_ROOT)/include/vltstd
 rm -rf "$build_dir"
 verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j "${BUILD_THREADS:-2}" \
   -f "$file_list" "${c_files[@]}" --top-module "$top" -Mdir "$build_dir" \
-  -CFLAGS "-O1 -I$svdpi_dir" -LDFLAGS -lcrypto "${build_args[@]}"
+  -CFLAGS "-I$svdpi_dir" -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0" \
+  -LDFLAGS -lcrypto "${build_args[@]}"
 [[ $build_only -eq 1 ]] && exit 0
 "$build_dir/V$top" +verilator+seed+"$seed" "${run_args[@]}"
