@@ -7,6 +7,7 @@
 package ctrl_tb_pkg;
 
   import bm_pkg::*;
+  import bm_check_log_pkg::*;
 
   // Register map
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
@@ -79,52 +80,6 @@ package ctrl_tb_pkg;
     GROUP_FAIL,
     NUM_GROUPS
   } check_group_e;
-
-  class check_log;
-    string names[NUM_GROUPS];
-    int unsigned checks[NUM_GROUPS];
-    int unsigned errors[NUM_GROUPS];
-
-    function new();
-      names[GROUP_RESET] = "reset values and quiet ports";
-      names[GROUP_REGMAP] = "register map, PSTRB and PSLVERR";
-      names[GROUP_KEYS] = "key intake";
-      names[GROUP_ENABLE] = "enable and drain";
-      names[GROUP_REFUSE] = "refused enables";
-      names[GROUP_LEAVE] = "leaving protected mode";
-      names[GROUP_DERIVED] = "derived addresses and depth";
-      names[GROUP_IRQ] = "interrupt";
-      names[GROUP_RESET_MID] = "reset in mid-operation";
-      names[GROUP_RANDOM] = "random operations";
-      names[GROUP_IDLE] = "STATUS.IDLE";
-      names[GROUP_COUNTERS] = "byte counters";
-      names[GROUP_FAULT] = "fault record";
-      names[GROUP_TAMPER] = "tamper and FAIL_ON_TAMPER";
-      names[GROUP_FAIL] = "fail state";
-    endfunction
-
-    function void check(check_group_e group, bit ok, string message);
-      checks[group]++;
-      if (!ok) begin
-        errors[group]++;
-        if (errors[group] <= 10) $error("[%s] %s", names[group], message);
-      end
-    endfunction
-
-    function int unsigned total_errors();
-      int unsigned sum = 0;
-      foreach (errors[i]) sum += errors[i];
-      return sum;
-    endfunction
-
-    function void report();
-      for (int i = 0; i < NUM_GROUPS; i++) begin
-        if (checks[i] == 0) $error("FAIL %s: no checks ran", names[i]);
-        else if (errors[i] == 0) $display("PASS %s (%0d checks)", names[i], checks[i]);
-        else $display("FAIL %s (%0d of %0d checks failed)", names[i], errors[i], checks[i]);
-      end
-    endfunction
-  endclass
 
   // Region geometry from the specification's formulas
   function automatic longint unsigned region_bytes(int unsigned log2);
@@ -389,7 +344,22 @@ package ctrl_tb_pkg;
 
     function new(virtual ctrl_if bus);
       vif = bus;
-      log = new();
+      log = new(NUM_GROUPS);
+      log.names[GROUP_RESET] = "reset values and quiet ports";
+      log.names[GROUP_REGMAP] = "register map, PSTRB and PSLVERR";
+      log.names[GROUP_KEYS] = "key intake";
+      log.names[GROUP_ENABLE] = "enable and drain";
+      log.names[GROUP_REFUSE] = "refused enables";
+      log.names[GROUP_LEAVE] = "leaving protected mode";
+      log.names[GROUP_DERIVED] = "derived addresses and depth";
+      log.names[GROUP_IRQ] = "interrupt";
+      log.names[GROUP_RESET_MID] = "reset in mid-operation";
+      log.names[GROUP_RANDOM] = "random operations";
+      log.names[GROUP_IDLE] = "STATUS.IDLE";
+      log.names[GROUP_COUNTERS] = "byte counters";
+      log.names[GROUP_FAULT] = "fault record";
+      log.names[GROUP_TAMPER] = "tamper and FAIL_ON_TAMPER";
+      log.names[GROUP_FAIL] = "fail state";
       mirror = new();
       trk_load_percent = 20;
       trk_lag_percent = 50;

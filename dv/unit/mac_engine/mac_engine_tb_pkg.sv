@@ -7,6 +7,7 @@
 package mac_engine_tb_pkg;
 
   import bm_pkg::*;
+  import bm_check_log_pkg::*;
   import bm_crypto_pkg::*;
 
   // A mask request taken this many cycles before beat 3 counts as in for the
@@ -36,48 +37,6 @@ package mac_engine_tb_pkg;
     GROUP_RESET,
     NUM_GROUPS
   } check_group_e;
-
-  class check_log;
-    string names[NUM_GROUPS];
-    int unsigned checks[NUM_GROUPS];
-    int unsigned errors[NUM_GROUPS];
-
-    function new();
-      names[GROUP_MODEL] = "model self test";
-      names[GROUP_MATCH] = "check results";
-      names[GROUP_TIMING] = "check timing";
-      names[GROUP_PROTOCOL] = "check protocol";
-      names[GROUP_GEN_TAG] = "generated tags";
-      names[GROUP_GEN_PROGRESS] = "generation progress";
-      names[GROUP_HOLD] = "read hold";
-      names[GROUP_KEY] = "key load";
-      names[GROUP_ZEROIZE] = "zeroize";
-      names[GROUP_BUSY] = "busy flag";
-      names[GROUP_RESET] = "reset";
-    endfunction
-
-    function void check(check_group_e group, bit ok, string message);
-      checks[group]++;
-      if (!ok) begin
-        errors[group]++;
-        if (errors[group] <= 10) $error("[%s] %s", names[group], message);
-      end
-    endfunction
-
-    function int unsigned total_errors();
-      int unsigned sum = 0;
-      foreach (errors[i]) sum += errors[i];
-      return sum;
-    endfunction
-
-    function void report();
-      for (int i = 0; i < NUM_GROUPS; i++) begin
-        if (checks[i] == 0) $error("FAIL %s: no checks ran", names[i]);
-        else if (errors[i] == 0) $display("PASS %s (%0d checks)", names[i], checks[i]);
-        else $display("FAIL %s (%0d of %0d checks failed)", names[i], errors[i], checks[i]);
-      end
-    endfunction
-  endclass
 
   typedef enum logic [1:0] {
     CORRUPT_NONE,
@@ -913,7 +872,18 @@ package mac_engine_tb_pkg;
 
     function new(virtual mac_engine_if bus);
       vif = bus;
-      log = new();
+      log = new(NUM_GROUPS);
+      log.names[GROUP_MODEL] = "model self test";
+      log.names[GROUP_MATCH] = "check results";
+      log.names[GROUP_TIMING] = "check timing";
+      log.names[GROUP_PROTOCOL] = "check protocol";
+      log.names[GROUP_GEN_TAG] = "generated tags";
+      log.names[GROUP_GEN_PROGRESS] = "generation progress";
+      log.names[GROUP_HOLD] = "read hold";
+      log.names[GROUP_KEY] = "key load";
+      log.names[GROUP_ZEROIZE] = "zeroize";
+      log.names[GROUP_BUSY] = "busy flag";
+      log.names[GROUP_RESET] = "reset";
       checks = new(bus);
       gens = new(bus);
       scoreboard = new(log);

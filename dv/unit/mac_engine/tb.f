@@ -12,6 +12,7 @@ rtl/bm_mac_engine.sv
 dv/checkers/bm_mac_engine_checker.sv
 dv/checkers/bm_mac_engine_bind.sv
 dv/common/bm_crypto_pkg.sv
+dv/common/bm_check_log_pkg.sv
 dv/unit/mac_engine/mac_engine_if.sv
 dv/unit/mac_engine/mac_engine_tb_pkg.sv
 dv/unit/mac_engine/tb_mac_engine.sv

@@ -7,6 +7,7 @@
 package mac_share_tb_pkg;
 
   import bm_pkg::*;
+  import bm_check_log_pkg::*;
   import bm_crypto_pkg::*;
 
   localparam int unsigned NUM_SOURCES = 3;
@@ -34,44 +35,6 @@ package mac_share_tb_pkg;
       default: return "sequencer";
     endcase
   endfunction
-
-  class check_log;
-    string names[NUM_GROUPS];
-    int unsigned checks[NUM_GROUPS];
-    int unsigned errors[NUM_GROUPS];
-
-    function new();
-      names[GROUP_MODEL] = "model self test";
-      names[GROUP_ROUTE] = "response routing";
-      names[GROUP_TAG] = "generated tags";
-      names[GROUP_LEVELS] = "node tag levels";
-      names[GROUP_CHECK] = "check results";
-      names[GROUP_SEQ_SLOTS] = "sequencer checks";
-      names[GROUP_DRAIN] = "drain";
-    endfunction
-
-    function void check(check_group_e group, bit ok, string message);
-      checks[group]++;
-      if (!ok) begin
-        errors[group]++;
-        if (errors[group] <= 10) $error("[%s] %s", names[group], message);
-      end
-    endfunction
-
-    function int unsigned total_errors();
-      int unsigned sum = 0;
-      foreach (errors[i]) sum += errors[i];
-      return sum;
-    endfunction
-
-    function void report();
-      for (int i = 0; i < NUM_GROUPS; i++) begin
-        if (checks[i] == 0) $error("FAIL %s: no checks ran", names[i]);
-        else if (errors[i] == 0) $display("PASS %s (%0d checks)", names[i], checks[i]);
-        else $display("FAIL %s (%0d of %0d checks failed)", names[i], errors[i], checks[i]);
-      end
-    endfunction
-  endclass
 
   function automatic block_t random_block();
     return block_t'({$urandom(), $urandom(), $urandom(), $urandom()});
@@ -612,7 +575,14 @@ package mac_share_tb_pkg;
 
     function new(virtual mac_share_if bus);
       vif = bus;
-      log = new();
+      log = new(NUM_GROUPS);
+      log.names[GROUP_MODEL] = "model self test";
+      log.names[GROUP_ROUTE] = "response routing";
+      log.names[GROUP_TAG] = "generated tags";
+      log.names[GROUP_LEVELS] = "node tag levels";
+      log.names[GROUP_CHECK] = "check results";
+      log.names[GROUP_SEQ_SLOTS] = "sequencer checks";
+      log.names[GROUP_DRAIN] = "drain";
       foreach (gens[s]) gens[s] = new(bus, s);
       checks = new(bus);
       scoreboard = new(bus, log, checks);

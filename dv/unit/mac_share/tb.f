@@ -15,6 +15,7 @@ dv/checkers/bm_mac_engine_bind.sv
 dv/checkers/bm_mac_share_checker.sv
 dv/checkers/bm_mac_share_bind.sv
 dv/common/bm_crypto_pkg.sv
+dv/common/bm_check_log_pkg.sv
 dv/unit/mac_share/mac_share_if.sv
 dv/unit/mac_share/mac_share_tb_pkg.sv
 dv/unit/mac_share/tb_mac_share.sv

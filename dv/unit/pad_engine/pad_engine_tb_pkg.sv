@@ -6,6 +6,7 @@
 package pad_engine_tb_pkg;
 
   import bm_pkg::*;
+  import bm_check_log_pkg::*;
   import bm_crypto_pkg::*;
 
   localparam int unsigned PAD_LATENCY = AES_ROUNDS + 1;
@@ -23,45 +24,6 @@ package pad_engine_tb_pkg;
   } check_group_e;
 
   localparam int unsigned NUM_GROUPS = 8;
-
-  class check_log;
-    string names[NUM_GROUPS];
-    int unsigned checks[NUM_GROUPS];
-    int unsigned errors[NUM_GROUPS];
-
-    function new();
-      names[GROUP_MODEL] = "model self test";
-      names[GROUP_PAD] = "pad values";
-      names[GROUP_ORDER] = "order and latency";
-      names[GROUP_HANDSHAKE] = "request handshake";
-      names[GROUP_KEY] = "key load";
-      names[GROUP_ZEROIZE] = "zeroize";
-      names[GROUP_BUSY] = "busy flag";
-      names[GROUP_RESET] = "reset";
-    endfunction
-
-    function void check(check_group_e group, bit ok, string message);
-      checks[group]++;
-      if (!ok) begin
-        errors[group]++;
-        if (errors[group] <= 10) $error("[%s] %s", names[group], message);
-      end
-    endfunction
-
-    function int unsigned total_errors();
-      int unsigned sum = 0;
-      foreach (errors[i]) sum += errors[i];
-      return sum;
-    endfunction
-
-    function void report();
-      for (int i = 0; i < NUM_GROUPS; i++) begin
-        if (checks[i] == 0) $error("FAIL %s: no checks ran", names[i]);
-        else if (errors[i] == 0) $display("PASS %s (%0d checks)", names[i], checks[i]);
-        else $display("FAIL %s (%0d of %0d checks failed)", names[i], errors[i], checks[i]);
-      end
-    endfunction
-  endclass
 
   class pad_request;
     pad_req_t req;
@@ -372,7 +334,15 @@ package pad_engine_tb_pkg;
 
     function new(virtual pad_engine_if bus);
       vif = bus;
-      log = new();
+      log = new(NUM_GROUPS);
+      log.names[GROUP_MODEL] = "model self test";
+      log.names[GROUP_PAD] = "pad values";
+      log.names[GROUP_ORDER] = "order and latency";
+      log.names[GROUP_HANDSHAKE] = "request handshake";
+      log.names[GROUP_KEY] = "key load";
+      log.names[GROUP_ZEROIZE] = "zeroize";
+      log.names[GROUP_BUSY] = "busy flag";
+      log.names[GROUP_RESET] = "reset";
       driver = new(vif);
       scoreboard = new(log);
       monitor = new(vif, scoreboard);

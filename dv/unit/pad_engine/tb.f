@@ -7,6 +7,7 @@ rtl/bm_pad_engine.sv
 dv/checkers/bm_pad_engine_checker.sv
 dv/checkers/bm_pad_engine_bind.sv
 dv/common/bm_crypto_pkg.sv
+dv/common/bm_check_log_pkg.sv
 dv/unit/pad_engine/pad_engine_if.sv
 dv/unit/pad_engine/pad_engine_tb_pkg.sv
 dv/unit/pad_engine/tb_pad_engine.sv

@@ -6,6 +6,7 @@
 package pad_share_tb_pkg;
 
   import bm_pkg::*;
+  import bm_check_log_pkg::*;
   import bm_crypto_pkg::*;
 
   localparam int unsigned NUM_SOURCES = 2;
@@ -21,42 +22,6 @@ package pad_share_tb_pkg;
     GROUP_DRAIN,
     NUM_GROUPS
   } check_group_e;
-
-  class check_log;
-    string names[NUM_GROUPS];
-    int unsigned checks[NUM_GROUPS];
-    int unsigned errors[NUM_GROUPS];
-
-    function new();
-      names[GROUP_MODEL] = "model self test";
-      names[GROUP_PAD]   = "pad values";
-      names[GROUP_ORDER] = "order and latency";
-      names[GROUP_SHARE] = "sharing";
-      names[GROUP_DRAIN] = "drain";
-    endfunction
-
-    function void check(check_group_e group, bit ok, string message);
-      checks[group]++;
-      if (!ok) begin
-        errors[group]++;
-        if (errors[group] <= 10) $error("[%s] %s", names[group], message);
-      end
-    endfunction
-
-    function int unsigned total_errors();
-      int unsigned sum = 0;
-      foreach (errors[i]) sum += errors[i];
-      return sum;
-    endfunction
-
-    function void report();
-      for (int i = 0; i < NUM_GROUPS; i++) begin
-        if (checks[i] == 0) $error("FAIL %s: no checks ran", names[i]);
-        else if (errors[i] == 0) $display("PASS %s (%0d checks)", names[i], checks[i]);
-        else $display("FAIL %s (%0d of %0d checks failed)", names[i], errors[i], checks[i]);
-      end
-    endfunction
-  endclass
 
   class pad_request;
     pad_req_t req;
@@ -216,7 +181,12 @@ package pad_share_tb_pkg;
 
     function new(virtual pad_share_if bus);
       vif = bus;
-      log = new();
+      log = new(NUM_GROUPS);
+      log.names[GROUP_MODEL] = "model self test";
+      log.names[GROUP_PAD]   = "pad values";
+      log.names[GROUP_ORDER] = "order and latency";
+      log.names[GROUP_SHARE] = "sharing";
+      log.names[GROUP_DRAIN] = "drain";
       foreach (drivers[s]) drivers[s] = new(bus, s);
       scoreboard = new(bus, log);
     endfunction

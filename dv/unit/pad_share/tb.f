@@ -10,6 +10,7 @@ dv/checkers/bm_pad_engine_bind.sv
 dv/checkers/bm_pad_share_checker.sv
 dv/checkers/bm_pad_share_bind.sv
 dv/common/bm_crypto_pkg.sv
+dv/common/bm_check_log_pkg.sv
 dv/unit/pad_share/pad_share_if.sv
 dv/unit/pad_share/pad_share_tb_pkg.sv
 dv/unit/pad_share/tb_pad_share.sv

@@ -7,6 +7,7 @@
 package reenc_seq_tb_pkg;
 
   import bm_pkg::*;
+  import bm_check_log_pkg::*;
   import bm_crypto_pkg::*;
 
   localparam int unsigned LINES = LINES_PER_PAGE;
@@ -34,47 +35,6 @@ package reenc_seq_tb_pkg;
     GROUP_RESET,
     NUM_GROUPS
   } check_group_e;
-
-  class check_log;
-    string names[NUM_GROUPS];
-    int unsigned checks[NUM_GROUPS];
-    int unsigned errors[NUM_GROUPS];
-
-    function new();
-      names[GROUP_MODEL] = "model self test";
-      names[GROUP_CIPHERTEXT] = "line contents";
-      names[GROUP_TAG] = "stored tags";
-      names[GROUP_COUNTER] = "counter block";
-      names[GROUP_FAULT] = "faults";
-      names[GROUP_DRAIN] = "wait for page users";
-      names[GROUP_RELEASE] = "page block and release";
-      names[GROUP_TRAFFIC] = "line traffic";
-      names[GROUP_IDLE] = "idle clock";
-      names[GROUP_ZEROIZE] = "zeroize";
-      names[GROUP_RESET] = "reset";
-    endfunction
-
-    function void check(check_group_e group, bit ok, string message);
-      checks[group]++;
-      if (!ok) begin
-        errors[group]++;
-        if (errors[group] <= 10) $error("[%s] %s", names[group], message);
-      end
-    endfunction
-
-    function void report();
-      for (int i = 0; i < NUM_GROUPS; i++) begin
-        if (checks[i] == 0) begin
-          $error("FAIL %s: no checks ran", names[i]);
-          $display("FAIL %s: no checks ran", names[i]);
-        end else if (errors[i] == 0) begin
-          $display("PASS %s (%0d checks)", names[i], checks[i]);
-        end else begin
-          $display("FAIL %s (%0d of %0d checks failed)", names[i], errors[i], checks[i]);
-        end
-      end
-    endfunction
-  endclass
 
   function automatic block_t random_block();
     return block_t'({$urandom(), $urandom(), $urandom(), $urandom()});
@@ -504,7 +464,18 @@ package reenc_seq_tb_pkg;
 
     function new(virtual reenc_seq_if bus);
       vif = bus;
-      log = new();
+      log = new(NUM_GROUPS);
+      log.names[GROUP_MODEL] = "model self test";
+      log.names[GROUP_CIPHERTEXT] = "line contents";
+      log.names[GROUP_TAG] = "stored tags";
+      log.names[GROUP_COUNTER] = "counter block";
+      log.names[GROUP_FAULT] = "faults";
+      log.names[GROUP_DRAIN] = "wait for page users";
+      log.names[GROUP_RELEASE] = "page block and release";
+      log.names[GROUP_TRAFFIC] = "line traffic";
+      log.names[GROUP_IDLE] = "idle clock";
+      log.names[GROUP_ZEROIZE] = "zeroize";
+      log.names[GROUP_RESET] = "reset";
       cache = new(bus);
       memory = new(bus);
       tracker = new(bus);

@@ -23,6 +23,7 @@ dv/checkers/bm_reenc_seq_bind.sv
 dv/checkers/bm_reenc_seq_pick_checker.sv
 dv/checkers/bm_reenc_seq_pick_bind.sv
 dv/common/bm_crypto_pkg.sv
+dv/common/bm_check_log_pkg.sv
 dv/unit/reenc_seq/reenc_seq_if.sv
 dv/unit/reenc_seq/reenc_seq_tb_pkg.sv
 dv/unit/reenc_seq/tb_reenc_seq.sv
