@@ -5,7 +5,8 @@
 // to the data RAMs in bm_meta_lookup. A request that must wait for a resource goes back to its
 // client queue and sleeps there until a miss register, buffer entry or replay slot frees.
 // Counter blocks come in only through verify walks of the tree engine and leave only after its
-// update walks.
+// update walks. Tree nodes are kept clean: the tree engine probes, inserts and patches them, and
+// every such operation is answered in order through S2 and S3, with miss set when it had no effect.
 module bm_meta_cache
   import bm_pkg::*;
 #(
@@ -85,7 +86,10 @@ module bm_meta_cache
     ACT_MISS    = 4'd5,
     ACT_TAKE    = 4'd6,
     ACT_REPLAY  = 4'd7,
-    ACT_INSTALL = 4'd8
+    ACT_INSTALL = 4'd8,
+    ACT_ANSWER  = 4'd9,
+    ACT_INSERT  = 4'd10,
+    ACT_APPEND  = 4'd11
   } action_e;
 
   // Unit clock gate
@@ -167,6 +171,8 @@ module bm_meta_cache
   logic victim_found;
   logic [WAY_W-1:0] victim_way;
   logic victim_dirty;
+  logic node_found;
+  logic [WAY_W-1:0] node_way;
 
   logic mshr_match;
   logic [MSHR_W-1:0] mshr_match_index;
@@ -198,6 +204,9 @@ module bm_meta_cache
 
   logic op_write;
   logic op_prefetch;
+  logic op_insert;
+  logic op_patch;
+  logic op_node;
   logic s2_ready;
   logic alloc_ok;
   logic merge_ok;
@@ -206,6 +215,9 @@ module bm_meta_cache
 
   assign op_write = (s1_req_q.op == META_OP_WRITE);
   assign op_prefetch = (s1_req_q.op == META_OP_PREFETCH);
+  assign op_insert = (s1_req_q.op == META_OP_INSERT);
+  assign op_patch = (s1_req_q.op == META_OP_PATCH);
+  assign op_node = (s1_req_q.op == META_OP_PROBE) || op_insert || op_patch;
   assign s1_mshr_way = mshr_way[s1_mshr_q];
   assign s1_mshr_err = mshr_err[s1_mshr_q];
 
@@ -216,14 +228,38 @@ module bm_meta_cache
   assign merge_ok = !op_prefetch && pool_free_found
       && !(mshr_replay[mshr_match_index] && mshr_err[mshr_match_index]);
 
+  // Node insert in progress: words 1 to 3 must follow word 0 in order, or the insert is dropped
+  logic insert_open_q;
+  line_addr_t insert_line_q;
+  logic [WAY_W-1:0] insert_way_q;
+  logic [BEAT_W-1:0] insert_word_q;
+  logic node_hit;
+  logic insert_room;
+  logic insert_next;
 
+  assign node_hit = hit && (way_cls[hit_way] == META_CLASS_TREE);
+  assign insert_room = !hit && !mshr_match && !evict_match && node_found;
+  assign insert_next = insert_open_q && (insert_line_q == query_line)
+      && (s1_req_q.word == insert_word_q);
+
+  // Node operations never wait for a resource, so they keep their client's order
   always_comb begin
     s1_action = ACT_STALL;
     unique case (s1_kind_q)
       KIND_INSTALL: s1_action = ACT_INSTALL;
       KIND_REPLAY:  s1_action = s2_ready ? ACT_REPLAY : ACT_STALL;
       default: begin
-        if (mshr_match) begin
+        if (op_node) begin
+          if (!s2_ready) begin
+            s1_action = ACT_STALL;
+          end else if (op_insert && s1_req_q.word == '0) begin
+            s1_action = insert_room ? ACT_INSERT : ACT_ANSWER;
+          end else if (op_insert) begin
+            s1_action = insert_next ? ACT_APPEND : ACT_ANSWER;
+          end else begin
+            s1_action = node_hit ? ACT_HIT : ACT_ANSWER;
+          end
+        end else if (mshr_match) begin
           s1_action = merge_ok ? ACT_MERGE : op_prefetch ? ACT_DROP : ACT_BOUNCE;
         end else if (hit) begin
           s1_action = op_prefetch ? ACT_DROP : s2_ready ? ACT_HIT : ACT_STALL;
@@ -244,6 +280,10 @@ module bm_meta_cache
   logic commit_take;
   logic commit_merge;
   logic commit_bounce;
+  logic commit_answer;
+  logic commit_insert;
+  logic commit_append;
+  logic insert_last;
 
   assign s1_leave = s1_valid_q && (s1_action != ACT_STALL);
   assign commit = s1_leave;
@@ -254,6 +294,10 @@ module bm_meta_cache
   assign commit_alloc = commit && (s1_action == ACT_MISS || s1_action == ACT_TAKE);
   assign commit_merge = commit && (s1_action == ACT_MERGE);
   assign commit_bounce = commit && (s1_action == ACT_BOUNCE);
+  assign commit_answer = commit && (s1_action == ACT_ANSWER);
+  assign commit_insert = commit && (s1_action == ACT_INSERT);
+  assign commit_append = commit && (s1_action == ACT_APPEND);
+  assign insert_last = (s1_req_q.word == BEAT_W'(BEATS_PER_LINE - 1));
 
   for (genvar c = 0; c < NUM_META_CLIENTS; c++) begin : g_pop
     assign head_pop[c] = commit && (s1_kind_q == KIND_REQUEST) && !commit_bounce
@@ -267,9 +311,13 @@ module bm_meta_cache
   logic update_dirty;
   logic update_owned;
   logic update_touch;
+  logic update_tag;
+  meta_class_e update_cls;
 
+  // A node being inserted stays invalid until its last word, so a probe never sees half a node
   always_comb begin
-    update_valid = commit_hit || commit_replay || commit_install || commit_alloc;
+    update_valid = commit_hit || commit_replay || commit_install || commit_alloc || commit_insert
+        || (commit_append && insert_last);
     update_way = victim_way;
     update_line_valid = 1'b1;
     update_dirty = 1'b0;
@@ -291,6 +339,37 @@ module bm_meta_cache
       update_dirty = mshr_take[s1_mshr_q] && !s1_mshr_err;
       update_owned = has_waiters;
       update_touch = 1'b0;
+    end else if (commit_insert) begin
+      update_way = node_way;
+      update_line_valid = 1'b0;
+      update_owned = 1'b0;
+    end else if (commit_append) begin
+      update_way   = insert_way_q;
+      update_owned = 1'b0;
+      update_touch = 1'b0;
+    end
+  end
+
+  assign update_tag = commit_alloc || commit_insert;
+  assign update_cls = commit_insert ? META_CLASS_TREE : s1_req_q.cls;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insert_open_q <= 1'b0;
+    end else if (ctrl_flush_i) begin
+      insert_open_q <= 1'b0;
+    end else if (commit && op_insert) begin
+      insert_open_q <= commit_insert || (commit_append && !insert_last);
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (commit_insert) begin
+      insert_line_q <= query_line;
+      insert_way_q  <= node_way;
+    end
+    if (commit_insert || commit_append) begin
+      insert_word_q <= s1_req_q.word + 1'b1;
     end
   end
 
@@ -298,12 +377,33 @@ module bm_meta_cache
 
   logic s2_load;
   logic [WAY_W-1:0] s2_way;
+  logic s2_write;
+  logic [1:0] s2_wmask;
+  logic reserve_valid;
 
-  assign s2_load = commit_hit || commit_replay;
-  assign s2_way  = commit_hit ? hit_way : s1_mshr_way;
+  assign s2_load = commit_hit || commit_replay || commit_answer || commit_insert || commit_append;
 
-  // Lookup and data path
+  always_comb begin
+    s2_way = s1_mshr_way;
+    if (commit_hit) begin
+      s2_way = hit_way;
+    end else if (commit_insert) begin
+      s2_way = node_way;
+    end else if (commit_append) begin
+      s2_way = insert_way_q;
+    end
+  end
 
+  // Inserts write whole words, patches the halves they select, and neither dirties the line
+  assign s2_write = op_write || op_insert || op_patch;
+  assign s2_wmask = op_insert ? 2'b11 : s1_req_q.wmask;
+  assign reserve_valid = insert_open_q && (insert_line_q[SET_W-1:0] == query_set);
+
+  // Lookup and data path. Only client requests look at the tags, so only they read the tag RAM.
+
+  logic take_client;
+  logic [CLIENT_W-1:0] client_index;
+  logic [SET_W-1:0] load_set;
   logic s2_valid;
   logic [WAY_W-1:0] s2_way_busy;
   logic [SET_W-1:0] s2_set_busy;
@@ -332,6 +432,8 @@ module bm_meta_cache
       .clk_i                (clk_gated),
       .rst_ni               (rst_ni),
       .flush_i              (ctrl_flush_i),
+      .load_valid_i         (take_client),
+      .load_set_i           (load_set),
       .query_line_i         (query_line),
       .query_valid_o        (way_valid),
       .query_dirty_o        (way_dirty),
@@ -341,23 +443,28 @@ module bm_meta_cache
       .query_hit_way_o      (hit_way),
       .victim_found_o       (victim_found),
       .victim_way_o         (victim_way),
+      .node_found_o         (node_found),
+      .node_way_o           (node_way),
+      .reserve_valid_i      (reserve_valid),
+      .reserve_way_i        (insert_way_q),
       .update_valid_i       (update_valid),
       .update_way_i         (update_way),
       .update_line_valid_i  (update_line_valid),
       .update_dirty_i       (update_dirty),
       .update_owned_i       (update_owned),
-      .update_tag_i         (commit_alloc),
-      .update_cls_i         (s1_req_q.cls),
+      .update_tag_i         (update_tag),
+      .update_cls_i         (update_cls),
       .update_touch_i       (update_touch),
       .s2_load_i            (s2_load),
       .s2_client_i          (s1_client_q),
       .s2_tag_i             (s1_req_q.tag),
-      .s2_write_i           (op_write),
+      .s2_write_i           (s2_write),
       .s2_word_i            (s1_req_q.word),
-      .s2_wmask_i           (s1_req_q.wmask),
+      .s2_wmask_i           (s2_wmask),
       .s2_wdata_i           (s1_req_q.wdata),
       .s2_way_i             (s2_way),
       .s2_err_i             (commit_replay && s1_mshr_err),
+      .s2_miss_i            (commit_answer),
       .s2_ready_o           (s2_ready),
       .s2_valid_o           (s2_valid),
       .s2_way_o             (s2_way_busy),
@@ -539,11 +646,9 @@ module bm_meta_cache
   logic install_found;
   logic [MSHR_W-1:0] install_index;
   logic [NUM_META_CLIENTS-1:0] client_grant;
-  logic [CLIENT_W-1:0] client_index;
   logic client_found;
   logic take_install;
   logic take_replay;
-  logic take_client;
   logic s1_load;
 
   for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_install_candidate
@@ -573,6 +678,7 @@ module bm_meta_cache
   assign take_replay = s1_open && !install_found && replay_found;
   assign take_client = s1_open && !install_found && !replay_found && client_found;
   assign s1_load = take_install || take_replay || take_client;
+  assign load_set = head_req[client_index].line_addr[SET_W-1:0];
 
   bm_rr_arb #(
       .NUM_REQS(NUM_META_CLIENTS)

@@ -1,8 +1,9 @@
-// Metadata cache tag table and data path. Tags, valid, dirty, owner and class bits sit in flops
-// and are looked up and updated by the decision stage of bm_meta_cache in one cycle. Hits then
-// run through two stages here: S2 accesses the hit way's data RAM, S3 takes the read data,
-// finishes a read-modify-write and loads the response. Fill and take-back writes and victim copies
-// share each way's single RAM port with S2, and S2 waits whenever one of them holds its way.
+// Metadata cache tag table and data path. The decision stage of bm_meta_cache looks the table up
+// and updates it in one cycle. Tags sit in a two-port RAM that is read as a request enters the
+// decision stage, while valid, dirty, owner, class and LRU bits sit in flops. Hits then run
+// through two stages here: S2 accesses the hit way's data RAM, S3 takes the read data, finishes a
+// read-modify-write and loads the response. Fill and take-back writes and victim copies share each
+// way's single RAM port with S2, and S2 waits whenever one of them holds its way.
 module bm_meta_lookup
   import bm_pkg::*;
 #(
@@ -17,6 +18,10 @@ module bm_meta_lookup
     input logic rst_ni,
     input logic flush_i,
 
+    // Set of the request entering the decision stage, whose tags are read
+    input logic             load_valid_i,
+    input logic [SET_W-1:0] load_set_i,
+
     // Decision stage lookup
     input  line_addr_t                                  query_line_i,
     output logic        [META_WAYS-1:0]                 query_valid_o,
@@ -27,6 +32,12 @@ module bm_meta_lookup
     output logic        [    WAY_W-1:0]                 query_hit_way_o,
     output logic                                        victim_found_o,
     output logic        [    WAY_W-1:0]                 victim_way_o,
+    output logic                                        node_found_o,
+    output logic        [    WAY_W-1:0]                 node_way_o,
+
+    // Way held by a node insert at the decision stage's set
+    input logic             reserve_valid_i,
+    input logic [WAY_W-1:0] reserve_way_i,
 
     // Table update at the decision stage's set
     input logic                    update_valid_i,
@@ -48,6 +59,7 @@ module bm_meta_lookup
     input  logic [              AXI_DATA_W-1:0] s2_wdata_i,
     input  logic [                   WAY_W-1:0] s2_way_i,
     input  logic                                s2_err_i,
+    input  logic                                s2_miss_i,
     output logic                                s2_ready_o,
 
     // Rows with accesses still to come, for victim copies and fills
@@ -93,7 +105,6 @@ module bm_meta_lookup
   logic [SETS-1:0][META_WAYS-1:0] valid_q;
   logic [SETS-1:0][META_WAYS-1:0] dirty_q;
   logic [SETS-1:0][META_WAYS-1:0] owned_q;
-  logic [SETS-1:0][META_WAYS-1:0][LINE_TAG_W-1:0] tag_q;
   meta_class_e [SETS-1:0][META_WAYS-1:0] cls_q;
   logic [SETS-1:0][PLRU_W-1:0] plru_q;
 
@@ -110,16 +121,62 @@ module bm_meta_lookup
   assign query_tag  = query_line_i[LINE_ADDR_W-1:SET_W];
   assign query_plru = plru_q[query_set];
 
-  for (genvar w = 0; w < META_WAYS; w++) begin : g_query
-    assign query_valid_o[w] = valid_q[query_set][w];
-    assign query_dirty_o[w] = dirty_q[query_set][w];
-    assign query_tag_o[w]   = tag_q[query_set][w];
-    assign query_cls_o[w]   = cls_q[query_set][w];
-    assign query_match[w]   = valid_q[query_set][w] && (tag_q[query_set][w] == query_tag);
+  // Tag RAM. The decision stage writes one way of its own set, and a request loaded in the same
+  // cycle with that set would read the old row, so the written way is forwarded to it.
+  logic [META_WAYS-1:0][LINE_TAG_W-1:0] tag_row;
+  logic [META_WAYS-1:0][LINE_TAG_W-1:0] tag_rdata;
+  logic [META_WAYS-1:0][LINE_TAG_W-1:0] tag_wdata;
+  logic tag_write;
+  logic forward;
+  logic [META_WAYS-1:0] forward_way_q;
+  logic [LINE_TAG_W-1:0] forward_tag_q;
+
+  assign tag_write = update_valid_i && update_tag_i;
+  assign forward   = tag_write && (load_set_i == query_set);
+
+  bm_ram_1r1w #(
+      .DEPTH(SETS),
+      .WIDTH(META_WAYS * LINE_TAG_W)
+  ) u_tags (
+      .clk_i         (clk_i),
+      .read_enable_i (load_valid_i),
+      .read_addr_i   (load_set_i),
+      .rdata_o       (tag_rdata),
+      .write_enable_i(tag_write),
+      .write_addr_i  (query_set),
+      .wdata_i       (tag_wdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_way_q <= '0;
+    end else if (load_valid_i) begin
+      forward_way_q <= forward ? (META_WAYS'(1) << update_way_i) : '0;
+    end
   end
 
-  // A way held by a miss register is neither a hit nor a victim until the register is freed
-  assign usable = ~owned_q[query_set];
+  always_ff @(posedge clk_i) begin
+    if (load_valid_i && forward) begin
+      forward_tag_q <= query_tag;
+    end
+  end
+
+  for (genvar w = 0; w < META_WAYS; w++) begin : g_query
+    assign tag_row[w] = forward_way_q[w] ? forward_tag_q : tag_rdata[w];
+    assign tag_wdata[w] = (update_way_i == WAY_W'(w)) ? query_tag : tag_row[w];
+    assign query_valid_o[w] = valid_q[query_set][w];
+    assign query_dirty_o[w] = dirty_q[query_set][w];
+    assign query_tag_o[w] = tag_row[w];
+    assign query_cls_o[w] = cls_q[query_set][w];
+    assign query_match[w] = valid_q[query_set][w] && (tag_row[w] == query_tag);
+  end
+
+  // A way held by a miss register or by a node insert is neither a hit nor a victim until it is
+  // released
+  logic [META_WAYS-1:0] reserved;
+
+  assign reserved = reserve_valid_i ? (META_WAYS'(1) << reserve_way_i) : '0;
+  assign usable = ~owned_q[query_set] & ~reserved;
   assign usable_free = usable & ~query_valid_o;
 
   always_comb begin
@@ -163,6 +220,26 @@ module bm_meta_lookup
       for (int w = META_WAYS - 1; w >= 0; w--) begin
         if (usable[w]) begin
           victim_way_o = WAY_W'(w);
+        end
+      end
+    end
+  end
+
+  // Node insert: a free way, or else the pseudo-LRU way if it holds a clean line. Taking any
+  // clean way pushed out hot counter blocks and MAC lines, and a dirty line is never evicted for
+  // a node, so otherwise the insert is dropped.
+  logic usable_clean_plru;
+
+  assign usable_clean_plru = usable[plru_way] && query_valid_o[plru_way]
+      && !query_dirty_o[plru_way];
+
+  always_comb begin
+    node_found_o = (|usable_free) || usable_clean_plru;
+    node_way_o   = plru_way;
+    if (|usable_free) begin
+      for (int w = META_WAYS - 1; w >= 0; w--) begin
+        if (usable_free[w]) begin
+          node_way_o = WAY_W'(w);
         end
       end
     end
@@ -215,7 +292,6 @@ module bm_meta_lookup
 
       always_ff @(posedge clk_i) begin
         if (update_way && update_tag_i) begin
-          tag_q[s][w] <= query_tag;
           cls_q[s][w] <= update_cls_i;
         end
       end
@@ -233,6 +309,7 @@ module bm_meta_lookup
   logic [WAY_W-1:0] s2_way_q;
   logic [ROW_W-1:0] s2_row_q;
   logic s2_err_q;
+  logic s2_miss_q;
 
   logic s3_valid_q;
   logic [CLIENT_W-1:0] s3_client_q;
@@ -244,6 +321,7 @@ module bm_meta_lookup
   logic [WAY_W-1:0] s3_way_q;
   logic [ROW_W-1:0] s3_row_q;
   logic s3_err_q;
+  logic s3_miss_q;
 
   // RAM port arbitration: fill, S3 write, take-back, victim copy, S2
 
@@ -282,7 +360,7 @@ module bm_meta_lookup
   end
 
   assign s2_full_write = s2_write_q && (s2_wmask_q == 2'b11);
-  assign s2_needs_port = !s2_err_q;
+  assign s2_needs_port = !s2_err_q && !s2_miss_q;
   assign s2_port = !fill_here[s2_way_q] && !s3_wants[s2_way_q] && !move_here[s2_way_q]
       && !copy_here[s2_way_q];
 
@@ -313,6 +391,7 @@ module bm_meta_lookup
       s2_way_q <= s2_way_i;
       s2_row_q <= {query_set, s2_word_i};
       s2_err_q <= s2_err_i;
+      s2_miss_q <= s2_miss_i;
     end
   end
 
@@ -330,12 +409,13 @@ module bm_meta_lookup
       s3_client_q <= s2_client_q;
       s3_tag_q <= s2_tag_q;
       s3_write_q <= s2_write_q;
-      s3_merge_q <= s2_write_q && !s2_full_write && !s2_err_q;
+      s3_merge_q <= s2_write_q && !s2_full_write && s2_needs_port;
       s3_wmask_q <= s2_wmask_q;
       s3_wdata_q <= s2_wdata_q;
       s3_way_q <= s2_way_q;
       s3_row_q <= s2_row_q;
       s3_err_q <= s2_err_q;
+      s3_miss_q <= s2_miss_q;
     end
   end
 
@@ -414,9 +494,10 @@ module bm_meta_lookup
 
   always_ff @(posedge clk_i) begin
     if (s3_done) begin
-      rsp_q.rdata <= (s3_write_q || s3_err_q) ? '0 : s3_rdata;
+      rsp_q.rdata <= (s3_write_q || s3_err_q || s3_miss_q) ? '0 : s3_rdata;
       rsp_q.tag   <= s3_tag_q;
       rsp_q.err   <= s3_err_q;
+      rsp_q.miss  <= s3_miss_q;
     end
   end
 

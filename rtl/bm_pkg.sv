@@ -258,10 +258,16 @@ package bm_pkg;
   } eng_b_t;
 
   // Metadata cache client interface
-  typedef enum logic [1:0] {
-    META_OP_READ     = 2'd0,
-    META_OP_WRITE    = 2'd1,
-    META_OP_PREFETCH = 2'd2
+  // Probe, insert and patch are the tree engine's node operations. They never allocate a miss
+  // register, never make a line dirty and always answer, with miss set when the line was not on
+  // chip or the insert was dropped.
+  typedef enum logic [2:0] {
+    META_OP_READ     = 3'd0,
+    META_OP_WRITE    = 3'd1,
+    META_OP_PREFETCH = 3'd2,
+    META_OP_PROBE    = 3'd3,
+    META_OP_INSERT   = 3'd4,
+    META_OP_PATCH    = 3'd5
   } meta_op_e;
 
   typedef enum logic [1:0] {
@@ -284,6 +290,7 @@ package bm_pkg;
     logic [AXI_DATA_W-1:0] rdata;
     logic [META_TAG_W-1:0] tag;
     logic err;
+    logic miss;
   } meta_rsp_t;
 
   // Counter manager interface

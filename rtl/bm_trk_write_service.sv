@@ -506,7 +506,8 @@ module bm_trk_write_service
     unused_ar_slot,
     unused_aw_slot,
     unused_b_slot,
-    cfg_i
+    cfg_i,
+    cache_wr_rsp_i.miss
   };
 
 endmodule

@@ -40,6 +40,7 @@ bind bm_meta_cache bm_meta_cache_checker u_meta_cache_checker (
     .move_start(move_start),
     .store_read(u_evict.store_read),
     .store_write(u_evict.store_write),
+    .tag_ram_enable(u_lookup.load_valid_i || u_lookup.tag_write),
     .fault_load(fault_load),
     .clock_enable(clock_enable),
     .cache_tree_verify_valid_o(cache_tree_verify_valid_o),
@@ -59,5 +60,14 @@ bind bm_meta_cache bm_meta_cache_checker u_meta_cache_checker (
     .walk_taken_back(u_evict.take_valid_i && u_evict.walk_active_q
         && u_evict.take_index_i == u_evict.walk_entry_q),
     .walk_written_early(u_evict.wb_start && u_evict.walk_active_q
-        && u_evict.wb_next == u_evict.walk_entry_q)
+        && u_evict.wb_next == u_evict.walk_entry_q),
+    .node_decision(s1_valid_q && op_node),
+    .commit_alloc(commit_alloc),
+    .commit_merge(commit_merge),
+    .commit_bounce(commit_bounce),
+    .update_valid(update_valid),
+    .update_dirty(update_dirty),
+    .update_way_cls(way_cls[update_way]),
+    .evict_alloc(u_evict.alloc_valid_i),
+    .evict_alloc_cls(u_evict.alloc_cls_i)
 );

@@ -2,64 +2,74 @@
 module bm_meta_cache_checker
   import bm_pkg::*;
 (
-    input logic                               clk_i,
-    input logic                               rst_ni,
-    input logic                               ctrl_fail_i,
-    input logic       [ NUM_META_CLIENTS-1:0] cli_cache_req_valid_i,
-    input meta_req_t                          cli_cache_req_i          [NUM_META_CLIENTS],
-    input logic       [ NUM_META_CLIENTS-1:0] cache_cli_req_ready_o,
-    input logic       [ NUM_META_CLIENTS-1:0] cache_cli_rsp_valid_o,
-    input meta_rsp_t                          cache_cli_rsp_o          [NUM_META_CLIENTS],
-    input logic                               cache_mem_ar_valid_o,
-    input eng_cmd_t                           cache_mem_ar_o,
-    input logic                               mem_cache_ar_ready_i,
-    input logic                               mem_cache_r_valid_i,
-    input logic       [                  2:0] mem_cache_r_i_index,
-    input logic                               cache_mem_aw_valid_o,
-    input eng_cmd_t                           cache_mem_aw_o,
-    input logic                               mem_cache_aw_ready_i,
-    input logic                               cache_mem_w_valid_o,
-    input eng_w_t                             cache_mem_w_o,
-    input logic                               mem_cache_w_ready_i,
-    input logic                               mem_cache_b_valid_i,
-    input eng_b_t                             mem_cache_b_i,
-    input logic                               ctrl_flush_i,
-    input logic                               cache_ctrl_idle_o,
-    input logic       [NUM_EVICT_ENTRIES-1:0] evict_busy,
-    input line_addr_t [NUM_EVICT_ENTRIES-1:0] evict_line,
-    input logic       [        NUM_MSHRS-1:0] mshr_busy,
-    input logic                               any_line_valid,
-    input logic                               s1_open,
-    input logic                               s1_valid_q,
-    input logic                               s2_advance,
-    input logic                               s3_done,
-    input logic                               fill_valid,
-    input logic                               move_grant,
-    input logic                               copy_grant,
-    input logic                               ar_issue,
-    input logic                               copy_start,
-    input logic                               writeback_start,
-    input logic                               move_start,
-    input logic                               store_read,
-    input logic                               store_write,
-    input logic                               fault_load,
-    input logic                               clock_enable,
-    input logic                               cache_tree_verify_valid_o,
-    input logic                               tree_cache_verify_ready_i,
-    input line_addr_t                         cache_tree_verify_line_o,
-    input logic       [                  2:0] cache_tree_verify_mshr_o,
-    input logic                               tree_cache_fill_valid_i,
-    input eng_r_t                             tree_cache_fill_i,
-    input logic                               cache_tree_fill_ready_o,
-    input logic                               cache_tree_update_valid_o,
-    input logic                               tree_cache_update_ready_i,
-    input logic                               cache_tree_line_valid_o,
-    input logic                               tree_cache_update_done_i,
-    input logic       [        NUM_MSHRS-1:0] mshr_walk,
-    input logic                               ar_issue_walk,
-    input logic                               walk_active,
-    input logic                               walk_taken_back,
-    input logic                               walk_written_early
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                ctrl_fail_i,
+    input logic        [ NUM_META_CLIENTS-1:0] cli_cache_req_valid_i,
+    input meta_req_t                           cli_cache_req_i          [NUM_META_CLIENTS],
+    input logic        [ NUM_META_CLIENTS-1:0] cache_cli_req_ready_o,
+    input logic        [ NUM_META_CLIENTS-1:0] cache_cli_rsp_valid_o,
+    input meta_rsp_t                           cache_cli_rsp_o          [NUM_META_CLIENTS],
+    input logic                                cache_mem_ar_valid_o,
+    input eng_cmd_t                            cache_mem_ar_o,
+    input logic                                mem_cache_ar_ready_i,
+    input logic                                mem_cache_r_valid_i,
+    input logic        [                  2:0] mem_cache_r_i_index,
+    input logic                                cache_mem_aw_valid_o,
+    input eng_cmd_t                            cache_mem_aw_o,
+    input logic                                mem_cache_aw_ready_i,
+    input logic                                cache_mem_w_valid_o,
+    input eng_w_t                              cache_mem_w_o,
+    input logic                                mem_cache_w_ready_i,
+    input logic                                mem_cache_b_valid_i,
+    input eng_b_t                              mem_cache_b_i,
+    input logic                                ctrl_flush_i,
+    input logic                                cache_ctrl_idle_o,
+    input logic        [NUM_EVICT_ENTRIES-1:0] evict_busy,
+    input line_addr_t  [NUM_EVICT_ENTRIES-1:0] evict_line,
+    input logic        [        NUM_MSHRS-1:0] mshr_busy,
+    input logic                                any_line_valid,
+    input logic                                s1_open,
+    input logic                                s1_valid_q,
+    input logic                                s2_advance,
+    input logic                                s3_done,
+    input logic                                fill_valid,
+    input logic                                move_grant,
+    input logic                                copy_grant,
+    input logic                                ar_issue,
+    input logic                                copy_start,
+    input logic                                writeback_start,
+    input logic                                move_start,
+    input logic                                store_read,
+    input logic                                store_write,
+    input logic                                tag_ram_enable,
+    input logic                                fault_load,
+    input logic                                clock_enable,
+    input logic                                cache_tree_verify_valid_o,
+    input logic                                tree_cache_verify_ready_i,
+    input line_addr_t                          cache_tree_verify_line_o,
+    input logic        [                  2:0] cache_tree_verify_mshr_o,
+    input logic                                tree_cache_fill_valid_i,
+    input eng_r_t                              tree_cache_fill_i,
+    input logic                                cache_tree_fill_ready_o,
+    input logic                                cache_tree_update_valid_o,
+    input logic                                tree_cache_update_ready_i,
+    input logic                                cache_tree_line_valid_o,
+    input logic                                tree_cache_update_done_i,
+    input logic        [        NUM_MSHRS-1:0] mshr_walk,
+    input logic                                ar_issue_walk,
+    input logic                                walk_active,
+    input logic                                walk_taken_back,
+    input logic                                walk_written_early,
+    input logic                                node_decision,
+    input logic                                commit_alloc,
+    input logic                                commit_merge,
+    input logic                                commit_bounce,
+    input logic                                update_valid,
+    input logic                                update_dirty,
+    input meta_class_e                         update_way_cls,
+    input logic                                evict_alloc,
+    input meta_class_e                         evict_alloc_cls
 );
 
   localparam int unsigned NUM_TAGS = 2 ** META_TAG_W;
@@ -67,6 +77,7 @@ module bm_meta_cache_checker
 
   // Open requests by client and tag, with their line and arrival order
   logic [NUM_META_CLIENTS-1:0][NUM_TAGS-1:0] open_q;
+  logic [NUM_META_CLIENTS-1:0][NUM_TAGS-1:0] open_node_q;
   line_addr_t open_line_q[NUM_META_CLIENTS][NUM_TAGS];
   longint unsigned open_order_q[NUM_META_CLIENTS][NUM_TAGS];
   longint unsigned order_q;
@@ -76,6 +87,12 @@ module bm_meta_cache_checker
   logic [NUM_META_CLIENTS-1:0] tag_reused;
   logic [NUM_META_CLIENTS-1:0] response_unmatched;
   logic [NUM_META_CLIENTS-1:0] response_overtakes;
+  logic [NUM_META_CLIENTS-1:0] node_overtakes;
+  logic [NUM_META_CLIENTS-1:0] miss_misplaced;
+
+  function automatic logic is_node_op(meta_op_e op);
+    return op == META_OP_PROBE || op == META_OP_INSERT || op == META_OP_PATCH;
+  endfunction
 
   always_comb begin
     for (int c = 0; c < NUM_META_CLIENTS; c++) begin
@@ -86,20 +103,28 @@ module bm_meta_cache_checker
       tag_reused[c] = counted[c] && open_q[c][cli_cache_req_i[c].tag];
       response_unmatched[c] = cache_cli_rsp_valid_o[c] && !open_q[c][rsp.tag];
       response_overtakes[c] = 1'b0;
+      node_overtakes[c] = 1'b0;
+      miss_misplaced[c] = 1'b0;
       if (cache_cli_rsp_valid_o[c] && open_q[c][rsp.tag]) begin
         for (int t = 0; t < NUM_TAGS; t++) begin
           if (open_q[c][t] && open_line_q[c][t] == open_line_q[c][rsp.tag]
               && open_order_q[c][t] < open_order_q[c][rsp.tag]) begin
             response_overtakes[c] = 1'b1;
           end
+          if (open_q[c][t] && open_node_q[c][t] && open_node_q[c][rsp.tag]
+              && open_order_q[c][t] < open_order_q[c][rsp.tag]) begin
+            node_overtakes[c] = 1'b1;
+          end
         end
+        miss_misplaced[c] = open_node_q[c][rsp.tag] ? rsp.err : rsp.miss;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q  <= '0;
+      open_q <= '0;
+      open_node_q <= '0;
       order_q <= '0;
     end else begin
       order_q <= order_q + 1;
@@ -109,6 +134,7 @@ module bm_meta_cache_checker
         end
         if (counted[c]) begin
           open_q[c][cli_cache_req_i[c].tag] <= 1'b1;
+          open_node_q[c][cli_cache_req_i[c].tag] <= is_node_op(cli_cache_req_i[c].op);
           open_line_q[c][cli_cache_req_i[c].tag] <= cli_cache_req_i[c].line_addr;
           open_order_q[c][cli_cache_req_i[c].tag] <= order_q;
         end
@@ -193,6 +219,14 @@ module bm_meta_cache_checker
     a_line_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !response_overtakes[c])
     else $error("client %0d got a response ahead of an older request to the same line", c);
+
+    a_node_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !node_overtakes[c])
+    else $error("client %0d got a node answer ahead of an older node operation", c);
+
+    a_node_miss_bit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !miss_misplaced[c])
+    else $error("client %0d got miss on a plain request or an error on a node operation", c);
 
     // Compare against a registered copy, which both simulators sample the same way
     logic held_q;
@@ -350,6 +384,22 @@ module bm_meta_cache_checker
       || cache_tree_line_valid_o |-> clock_enable)
   else $error("tree engine traffic with the clock gate closed");
 
+  // Tree nodes stay clean and never take a miss register, a replay slot or an eviction entry
+  a_node_no_resources :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      node_decision |-> !commit_alloc && !commit_merge && !commit_bounce)
+  else $error("node operation allocated a miss register or replay slot, or bounced");
+
+  a_node_never_dirty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_valid && update_dirty |-> update_way_cls != META_CLASS_TREE)
+  else $error("tree node line made dirty");
+
+  a_node_never_evicted_dirty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evict_alloc |-> evict_alloc_cls != META_CLASS_TREE)
+  else $error("tree node line entered the eviction buffer");
+
   c_verify_walk :
   cover property (@(posedge clk_i) disable iff (!rst_ni) verify_fire);
 
@@ -393,8 +443,9 @@ module bm_meta_cache_checker
 
   a_gate_covers_rams :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_valid || move_grant || copy_grant || store_read || store_write |-> clock_enable)
-  else $error("data RAM or line store enabled with the clock gate closed");
+      fill_valid || move_grant || copy_grant || store_read || store_write || tag_ram_enable
+      |-> clock_enable)
+  else $error("data RAM, tag RAM or line store enabled with the clock gate closed");
 
   a_gate_covers_memory :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -18,6 +18,13 @@ package meta_cache_tb_pkg;
     return {$urandom(), $urandom(), $urandom(), $urandom()};
   endfunction
 
+  function automatic bit is_node_op(meta_op_e op);
+    return op == META_OP_PROBE || op == META_OP_INSERT || op == META_OP_PATCH;
+  endfunction
+
+  // Directed node operations give the miss bit they expect, or EITHER
+  localparam int EITHER = 2;
+
   // Line contents, zero until written
   class line_store;
     line_data_t lines[line_addr_t];
@@ -52,6 +59,17 @@ package meta_cache_tb_pkg;
     bit read_errors_allowed;
     int unsigned errors;
     int unsigned checks;
+
+    // Tree nodes as the cache may hold them. A node counts as held from its last insert word until
+    // an answer shows it gone, and its words follow the inserts and patches that were answered.
+    // Only the tree client touches node lines, and it gets its node answers in order.
+    bit node_lines[line_addr_t];
+    line_data_t node_data[line_addr_t];
+    bit node_held[line_addr_t];
+    bit insert_open;
+    line_addr_t insert_line;
+    int unsigned insert_words;
+    line_data_t insert_data;
 
     function new();
       expected = new();
@@ -96,6 +114,91 @@ package meta_cache_tb_pkg;
       reads_out.delete();
       writes_out.delete();
     endfunction
+
+    function void node_forget();
+      node_held.delete();
+      insert_open = 0;
+    endfunction
+
+    function bit held(line_addr_t line);
+      return node_held.exists(line) && node_held[line];
+    endfunction
+
+    function void node_answer(meta_req_t request, meta_rsp_t rsp, int expect_miss);
+      int need;
+      string what;
+      line_data_t data;
+
+      what =
+          $sformatf("%s of node %h word %0d", request.op.name(), request.line_addr, request.word);
+      need = EITHER;
+      if (request.op == META_OP_INSERT && request.word != 0) begin
+        need = (insert_open && insert_line == request.line_addr &&
+                insert_words == int'(request.word)) ? 0 : 1;
+      end else if (request.op != META_OP_INSERT && !held(request.line_addr)) begin
+        need = 1;
+      end
+      checks++;
+      if (need != EITHER && int'(rsp.miss) != need) begin
+        fail($sformatf("%s answered miss %0d", what, rsp.miss));
+      end
+      if (expect_miss != EITHER && int'(rsp.miss) != expect_miss) begin
+        fail($sformatf("%s answered miss %0d, the test expects %0d", what, rsp.miss, expect_miss));
+      end
+      if (rsp.rdata != '0 && (request.op != META_OP_PROBE || rsp.miss)) begin
+        fail($sformatf("%s answered with data", what));
+      end
+
+      unique case (request.op)
+        META_OP_PROBE: begin
+          if (rsp.miss) begin
+            node_held[request.line_addr] = 0;
+          end else if (held(
+                  request.line_addr
+              ) && rsp.rdata != node_data[request.line_addr][request.word]) begin
+            fail($sformatf(
+                 "%s read %h, expected %h",
+                 what,
+                 rsp.rdata,
+                 node_data[request.line_addr][request.word]
+                 ));
+          end
+        end
+        META_OP_PATCH: begin
+          if (rsp.miss) begin
+            node_held[request.line_addr] = 0;
+          end else begin
+            data = node_data[request.line_addr];
+            if (request.wmask[0]) data[request.word][TAG_W-1:0] = request.wdata[TAG_W-1:0];
+            if (request.wmask[1]) begin
+              data[request.word][AXI_DATA_W-1:TAG_W] = request.wdata[AXI_DATA_W-1:TAG_W];
+            end
+            node_data[request.line_addr] = data;
+          end
+        end
+        default: begin
+          if (request.word == 0) begin
+            insert_open = !rsp.miss;
+            if (!rsp.miss) begin
+              node_held[request.line_addr] = 0;
+              insert_line = request.line_addr;
+              insert_words = 1;
+              insert_data[0] = request.wdata;
+            end
+          end else if (rsp.miss) begin
+            insert_open = 0;
+          end else begin
+            insert_data[request.word] = request.wdata;
+            insert_words++;
+            if (insert_words == BEATS_PER_LINE) begin
+              insert_open = 0;
+              node_held[request.line_addr] = 1;
+              node_data[request.line_addr] = insert_data;
+            end
+          end
+        end
+      endcase
+    endfunction
   endclass
 
   // One client: random or directed requests, and a check of every response
@@ -113,6 +216,11 @@ package meta_cache_tb_pkg;
     int unsigned outstanding;
     int unsigned to_issue;
     meta_req_t directed[$];
+    meta_req_t node_queue[$];
+    int node_expect[$];
+    int out_expect_miss[NUM_TAGS];
+    line_addr_t node_pool[$];
+    int unsigned node_percent;
     int unsigned issue_percent;
     int unsigned max_outstanding;
     bit reads_only;
@@ -120,6 +228,7 @@ package meta_cache_tb_pkg;
     int unsigned reads;
     int unsigned writes;
     int unsigned prefetches;
+    int unsigned node_ops;
     int unsigned responses;
     int unsigned error_responses;
     longint offered_at[NUM_TAGS];
@@ -140,11 +249,14 @@ package meta_cache_tb_pkg;
       outstanding = 0;
       to_issue = 0;
       directed.delete();
+      node_queue.delete();
+      node_expect.delete();
       foreach (out_valid[t]) out_valid[t] = 0;
     endfunction
 
+    // Plain traffic sees MAC lines and counter blocks only, because a dirty node is an error
     function meta_class_e class_of(line_addr_t line);
-      return meta_class_e'(line % 3);
+      return (line % 3 == 1) ? META_CLASS_CTR : META_CLASS_MAC;
     endfunction
 
     function void on_accept();
@@ -159,7 +271,15 @@ package meta_cache_tb_pkg;
         return;
       end
       request = out_req[rsp.tag];
+      if (is_node_op(request.op)) begin
+        if (rsp.err) sb.fail($sformatf("client %0d: error answer to a node operation", index));
+        sb.node_answer(request, rsp, out_expect_miss[rsp.tag]);
+        out_valid[rsp.tag] = 0;
+        outstanding--;
+        return;
+      end
       sb.checks++;
+      if (rsp.miss) sb.fail($sformatf("client %0d: miss set on a plain response", index));
       if (rsp.err) begin
         error_responses++;
         if (!sb.read_errors_allowed || request.op != META_OP_READ || !sb.fill_errors.exists(
@@ -208,7 +328,7 @@ package meta_cache_tb_pkg;
 
     // Expected values are taken when a request is first offered, which is its place in this
     // client's order
-    function void offer(meta_req_t request);
+    function void offer(meta_req_t request, int expect_miss = EITHER);
       valid = 1;
       req   = request;
       if (request.op == META_OP_PREFETCH) begin
@@ -219,6 +339,11 @@ package meta_cache_tb_pkg;
       out_req[request.tag] = request;
       offered_at[request.tag] = cycle;
       outstanding++;
+      if (is_node_op(request.op)) begin
+        out_expect_miss[request.tag] = expect_miss;
+        node_ops++;
+        return;
+      end
       sb.track(request.line_addr, index, request.op, 1);
       if (request.op == META_OP_READ) begin
         reads++;
@@ -241,11 +366,72 @@ package meta_cache_tb_pkg;
       return request;
     endfunction
 
+    function meta_req_t make_node(line_addr_t line, meta_op_e op, logic [BEAT_W-1:0] word,
+                                  logic [1:0] wmask, logic [AXI_DATA_W-1:0] wdata);
+      meta_req_t request;
+      request.op = op;
+      request.cls = META_CLASS_TREE;
+      request.line_addr = line;
+      request.word = word;
+      request.wmask = wmask;
+      request.wdata = wdata;
+      request.tag = PREFETCH_TAG;
+      return request;
+    endfunction
+
+    function void queue_node(meta_req_t request, int expect_miss);
+      node_queue.push_back(request);
+      node_expect.push_back(expect_miss);
+    endfunction
+
+    // A random node operation. Inserts go out as four words back to back, and now and then one
+    // stops after two words, which the cache must shrug off.
+    function void queue_random_node();
+      line_addr_t  line;
+      int unsigned roll;
+      int unsigned words;
+      line = node_pool[$urandom_range(node_pool.size()-1, 0)];
+      roll = $urandom_range(99, 0);
+      if (roll < 40) begin
+        words = chance(5) ? 2 : BEATS_PER_LINE;
+        for (int unsigned w = 0; w < words; w++) begin
+          queue_node(make_node(line, META_OP_INSERT, BEAT_W'(w), 2'b11, random_word()), EITHER);
+        end
+      end else if (roll < 75) begin
+        queue_node(make_node(
+                   line, META_OP_PROBE, BEAT_W'($urandom_range(BEATS_PER_LINE - 1, 0)), 2'b00, '0),
+                   EITHER);
+      end else begin
+        queue_node(make_node(
+                   line,
+                   META_OP_PATCH,
+                   BEAT_W'($urandom_range(
+                       BEATS_PER_LINE - 1, 0
+                   )),
+                   2'($urandom_range(
+                       3, 1
+                   )),
+                   random_word()
+                   ), EITHER);
+      end
+    endfunction
+
     function void plan();
       meta_req_t request;
       logic [META_TAG_W-1:0] tag;
       int unsigned roll;
+      int expect_miss;
       if (valid) return;
+
+      // Node operations leave back to back, without waiting for answers
+      if (node_queue.size() > 0) begin
+        if (!free_tag(tag)) return;
+        request = node_queue.pop_front();
+        expect_miss = node_expect.pop_front();
+        request.tag = tag;
+        offer(request, expect_miss);
+        return;
+      end
 
       if (directed.size() > 0) begin
         if (outstanding != 0) return;
@@ -260,6 +446,11 @@ package meta_cache_tb_pkg;
       end
 
       if (to_issue == 0 || outstanding >= max_outstanding || !chance(issue_percent)) return;
+      if (node_pool.size() > 0 && chance(node_percent)) begin
+        queue_random_node();
+        to_issue--;
+        return;
+      end
       roll = $urandom_range(99, 0);
       request = make(
           pool[$urandom_range(
@@ -482,6 +673,9 @@ package meta_cache_tb_pkg;
         write.index = vif.aw.index;
         write.line  = vif.aw.line_addr;
         write.beats = 0;
+        if (sb.node_lines.exists(write.line)) begin
+          sb.fail($sformatf("tree node %h written back", write.line));
+        end
         if (write.line % 3 == META_CLASS_CTR && !walked.exists(write.line)) begin
           sb.fail($sformatf("counter block %h written back without an update walk", write.line));
         end
@@ -637,7 +831,10 @@ package meta_cache_tb_pkg;
 
     function bit clients_done();
       foreach (clients[c]) begin
-        if (clients[c].to_issue != 0 || clients[c].directed.size() != 0) return 0;
+        if (clients[c].to_issue != 0 || clients[c].directed.size() != 0 ||
+            clients[c].node_queue.size() != 0) begin
+          return 0;
+        end
       end
       return outstanding() == 0;
     endfunction
@@ -670,6 +867,7 @@ package meta_cache_tb_pkg;
       foreach (clients[c]) clients[c].forget();
       memory.forget();
       sb.forget_uses();
+      sb.node_forget();
       sb.expected.lines = memory.mem.lines;
     endfunction
   endclass

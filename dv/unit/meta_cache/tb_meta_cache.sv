@@ -12,6 +12,13 @@ module tb_meta_cache #(
   localparam int unsigned HOT_TAGS = 8;
   localparam int unsigned COLD_LINES = 12;
   localparam int unsigned SWEEP_LINES = 2 * META_WAYS;
+  localparam int unsigned SWEEP_TAG = 40;
+  localparam int unsigned NODE_TAG = 40;
+  localparam int unsigned HOT_NODES = 3;
+  localparam int unsigned COLD_NODES = 4;
+  localparam int unsigned DIRECTED_NODE_TAG = 60;
+  localparam int unsigned DIRECTED_DATA_TAG = 80;
+  localparam int unsigned NODE_PERCENT = 40;
   localparam int unsigned RANDOM_REQUESTS = 1200;
   localparam int unsigned WAIT_LIMIT = 200000;
 
@@ -104,6 +111,13 @@ module tb_meta_cache #(
   int unsigned seen_resource_wait;
   int unsigned seen_replay;
   int unsigned writebacks_started;
+  int unsigned seen_node_insert;
+  int unsigned seen_node_drop_dirty;
+  int unsigned seen_node_drop_present;
+  int unsigned seen_probe_hit;
+  int unsigned seen_probe_miss;
+  int unsigned seen_patch_hit;
+  int unsigned seen_node_evicted;
 
   always @(negedge clk) begin
     if (vif.rst_n) begin
@@ -115,10 +129,23 @@ module tb_meta_cache #(
       seen_resource_wait += int'(dut.commit_bounce && !dut.evict_match);
       seen_replay += int'(dut.commit_replay);
       writebacks_started += int'(vif.aw_valid && vif.aw_ready);
+      seen_node_insert += int'(dut.commit_insert);
+      seen_node_drop_dirty += int'(dut.commit_answer && dut.op_insert && dut.s1_req_q.word == 0 &&
+                                   !dut.hit && !dut.mshr_match && !dut.evict_match &&
+                                   dut.victim_found && dut.victim_dirty);
+      seen_node_drop_present += int'(dut.commit_answer && dut.op_insert &&
+                                     dut.s1_req_q.word == 0 && dut.hit);
+      seen_probe_hit += int'(dut.commit_hit && dut.s1_req_q.op == META_OP_PROBE);
+      seen_probe_miss += int'(dut.commit_answer && dut.s1_req_q.op == META_OP_PROBE);
+      seen_patch_hit += int'(dut.commit_hit && dut.op_patch);
+      seen_node_evicted += int'((dut.commit_alloc || dut.commit_insert) &&
+                                dut.way_valid[dut.victim_way] &&
+                                dut.way_cls[dut.victim_way] == META_CLASS_TREE);
     end
   end
 
   line_addr_t lines[$];
+  line_addr_t node_lines[$];
   logic [SET_W-1:0] sets_used[$];
   int unsigned group_errors;
   int unsigned failed_groups;
@@ -169,6 +196,10 @@ module tb_meta_cache #(
   task automatic random_traffic(int unsigned requests, bit reads_only);
     foreach (env.clients[c]) begin
       env.clients[c].pool = lines;
+      if (c == META_CLIENT_TREE) begin
+        env.clients[c].node_pool = node_lines;
+        env.clients[c].node_percent = NODE_PERCENT;
+      end
       env.clients[c].reads_only = reads_only;
       env.clients[c].issue_percent = $urandom_range(90, 20);
       env.clients[c].max_outstanding = $urandom_range(12, 1);
@@ -193,6 +224,50 @@ module tb_meta_cache #(
     request.wmask = 2'b11;
     request.wdata = wdata;
     env.clients[client].directed.push_back(request);
+  endtask
+
+  function automatic line_addr_t node_line(logic [TAG_W-1:0] tag, logic [SET_W-1:0] set);
+    line_addr_t line;
+    line = make_line(tag, set);
+    env.sb.node_lines[line] = 1;
+    return line;
+  endfunction
+
+  task automatic node(line_addr_t line, meta_op_e op, int unsigned word, logic [1:0] wmask,
+                      logic [AXI_DATA_W-1:0] wdata, int expect_miss);
+    meta_client client;
+    client = env.clients[META_CLIENT_TREE];
+    client.queue_node(client.make_node(line, op, BEAT_W'(word), wmask, wdata), expect_miss);
+  endtask
+
+  task automatic insert(line_addr_t line, int expect_miss);
+    for (int unsigned w = 0; w < BEATS_PER_LINE; w++) begin
+      node(line, META_OP_INSERT, w, 2'b11, random_word(), expect_miss);
+    end
+  endtask
+
+  task automatic probe(line_addr_t line, int unsigned word, int expect_miss);
+    node(line, META_OP_PROBE, word, 2'b00, '0, expect_miss);
+  endtask
+
+  // Lines of one set and class, from a first tag upwards. Only counter blocks evict every way of
+  // a set, because the victim choice spares everything else while the set holds a MAC line.
+  function automatic void class_lines(logic [TAG_W-1:0] first, logic [SET_W-1:0] set,
+                                      int unsigned count, bit counter, ref line_addr_t picked[$]);
+    logic [TAG_W-1:0] tag;
+    tag = first;
+    while (picked.size() < count) begin
+      if ((make_line(tag, set) % 3 == 1) == counter) picked.push_back(make_line(tag, set));
+      tag++;
+    end
+  endfunction
+
+  task automatic flush_cache();
+    @(negedge clk);
+    vif.flush = 1'b1;
+    env.sb.node_forget();
+    @(negedge clk);
+    vif.flush = 1'b0;
   endtask
 
   task automatic report(string group);
@@ -254,6 +329,13 @@ module tb_meta_cache #(
       for (int unsigned t = 0; t < HOT_TAGS; t++) begin
         lines.push_back(make_line(base_tag + TAG_W'(t), sets_used[s]));
       end
+      for (int unsigned t = 0; t < HOT_NODES; t++) begin
+        node_lines.push_back(node_line(base_tag + TAG_W'(NODE_TAG + t), sets_used[s]));
+      end
+    end
+    for (int unsigned k = 0; k < COLD_NODES; k++) begin
+      set = SET_W'($urandom_range(SETS - 1, 0));
+      node_lines.push_back(node_line(base_tag + TAG_W'(NODE_TAG + HOT_NODES + k), set));
     end
     for (int unsigned k = 0; k < COLD_LINES; k++) begin
       set = SET_W'($urandom_range(SETS - 1, 0));
@@ -307,11 +389,12 @@ module tb_meta_cache #(
     end
     report("metadata read and write errors");
 
-    // Eight new lines through every set in use push every written line back to memory
+    // Eight new counter blocks through every set in use push every written line back to memory
     foreach (sets_used[s]) begin
-      for (int unsigned k = 0; k < SWEEP_LINES; k++) begin
-        directed(0, make_line(~base_tag - TAG_W'(k), sets_used[s]), META_OP_READ, 2'd0, '0);
-      end
+      line_addr_t sweep[$];
+      sweep.delete();
+      class_lines(~base_tag - TAG_W'(SWEEP_TAG), sets_used[s], SWEEP_LINES, 1, sweep);
+      foreach (sweep[k]) directed(0, sweep[k], META_OP_READ, 2'd0, '0);
     end
     wait_for_clients("drain by eviction");
     wait_for_idle("drain by eviction");
@@ -341,15 +424,123 @@ module tb_meta_cache #(
     wait_for_idle("final read-back");
     report("final read-back");
 
+    // Node operations on one set of an empty cache. Every line is clean here, so the flush
+    // loses nothing.
+    begin
+      line_addr_t nodes[$];
+      line_addr_t counters[$];
+      logic [SET_W-1:0] node_set;
+      int unsigned writebacks_before;
+      int unsigned evicted_before;
+
+      flush_cache();
+      node_set = sets_used[0];
+      for (int unsigned k = 0; k < 8; k++) begin
+        nodes.push_back(
+            node_line(base_tag + TAG_W'(DIRECTED_NODE_TAG + k), (k < 5) ? node_set : sets_used[1]));
+      end
+      class_lines(base_tag + TAG_W'(DIRECTED_DATA_TAG), node_set, 12, 1, counters);
+
+      // Probe miss, insert into a free way, then every word hits
+      probe(nodes[0], 1, 1);
+      insert(nodes[0], 0);
+      for (int unsigned w = 0; w < BEATS_PER_LINE; w++) probe(nodes[0], w, 0);
+
+      // A half-inserted node is invisible, and words out of order drop the insert
+      node(nodes[1], META_OP_INSERT, 0, 2'b11, random_word(), 0);
+      node(nodes[1], META_OP_INSERT, 1, 2'b11, random_word(), 0);
+      probe(nodes[1], 0, 1);
+      node(nodes[1], META_OP_INSERT, 2, 2'b11, random_word(), 0);
+      node(nodes[1], META_OP_INSERT, 3, 2'b11, random_word(), 0);
+      probe(nodes[1], 3, 0);
+      node(nodes[2], META_OP_INSERT, 0, 2'b11, random_word(), 0);
+      node(nodes[2], META_OP_INSERT, 2, 2'b11, random_word(), 1);
+      node(nodes[2], META_OP_INSERT, 3, 2'b11, random_word(), 1);
+      probe(nodes[2], 0, 1);
+
+      // A node on chip is not inserted again, and patches change only their halves
+      insert(nodes[0], 1);
+      probe(nodes[0], 1, 0);
+      node(nodes[0], META_OP_PATCH, 2, 2'b01, random_word(), 0);
+      probe(nodes[0], 2, 0);
+      node(nodes[0], META_OP_PATCH, 3, 2'b10, random_word(), 0);
+      probe(nodes[0], 3, 0);
+      node(nodes[3], META_OP_PATCH, 0, 2'b11, random_word(), 1);
+      wait_for_clients("node operations");
+      wait_for_idle("node operations");
+      if ((dut.u_lookup.dirty_q[node_set] & dut.u_lookup.valid_q[node_set]) != '0) begin
+        env.sb.fail("patched node is dirty");
+      end
+      report("node probe, insert and patch");
+
+      // Reads of eight new counter blocks push both nodes out, without a write-back
+      writebacks_before = writebacks_started;
+      evicted_before = seen_node_evicted;
+      for (int unsigned k = 0; k < 8; k++) directed(0, counters[k], META_OP_READ, 2'd0, '0);
+      wait_for_clients("clean node eviction");
+      probe(nodes[0], 0, 1);
+      probe(nodes[1], 0, 1);
+      wait_for_clients("clean node eviction");
+      wait_for_idle("clean node eviction");
+      if (seen_node_evicted - evicted_before != 2) begin
+        env.sb.fail($sformatf("%0d nodes evicted, expected 2", seen_node_evicted - evicted_before));
+      end
+      if (writebacks_started != writebacks_before) env.sb.fail("clean lines written back");
+      report("clean nodes evicted without write-back");
+
+      // An insert replaces a clean line, and is dropped once all four ways are dirty
+      insert(nodes[4], 0);
+      probe(nodes[4], 2, 0);
+      wait_for_clients("insert over clean and dirty victims");
+      for (int unsigned k = 8; k < 12; k++) begin
+        directed(0, counters[k], META_OP_WRITE, 2'(k), random_word());
+      end
+      wait_for_clients("insert over clean and dirty victims");
+      insert(nodes[3], 1);
+      probe(nodes[3], 0, 1);
+      probe(nodes[4], 2, 1);
+      wait_for_clients("insert over clean and dirty victims");
+      wait_for_idle("insert over clean and dirty victims");
+      report("insert over clean and dirty victims");
+
+      // A line that a miss register is fetching is not inserted
+      env.memory.latency_min = 60;
+      env.memory.latency_max = 80;
+      directed(0, nodes[6], META_OP_READ, 2'd0, '0);
+      env.clients[0].directed[0].cls = META_CLASS_TREE;
+      wait_cycles(10);
+      insert(nodes[6], 1);
+      wait_for_clients("insert during a fill");
+      wait_for_idle("insert during a fill");
+      memory_knobs(0);
+      report("insert during a fill");
+
+      // A flush drops nodes and an insert in progress
+      insert(nodes[5], 0);
+      probe(nodes[5], 0, 0);
+      node(nodes[7], META_OP_INSERT, 0, 2'b11, random_word(), 0);
+      node(nodes[7], META_OP_INSERT, 1, 2'b11, random_word(), 0);
+      wait_for_clients("node flush");
+      wait_for_idle("node flush");
+      flush_cache();
+      node(nodes[7], META_OP_INSERT, 2, 2'b11, random_word(), 1);
+      node(nodes[7], META_OP_INSERT, 3, 2'b11, random_word(), 1);
+      probe(nodes[5], 0, 1);
+      probe(nodes[7], 0, 1);
+      wait_for_clients("node flush");
+      wait_for_idle("node flush");
+      report("node flush");
+
+      // Counter blocks written above were dropped by the flush
+      env.sb.expected.lines = env.memory.mem.lines;
+    end
+
     // A flush drops a dirty line without writing it back
     directed(1, lines[1], META_OP_WRITE, 2'd2, random_word());
     wait_for_clients("flush");
     wait_for_idle("flush");
     memory_line = env.memory.mem.get(lines[1]);
-    @(negedge clk);
-    vif.flush = 1'b1;
-    @(negedge clk);
-    vif.flush = 1'b0;
+    flush_cache();
     @(negedge clk);
     if (!vif.idle) env.sb.fail("flush left the cache busy");
     env.sb.expected.put(lines[1], memory_line);
@@ -359,21 +550,24 @@ module tb_meta_cache #(
     if (env.memory.mem.get(lines[1]) != memory_line) env.sb.fail("flush wrote a line back");
     report("flush");
 
-    // The fail state starts no write-back and drops the queued ones, and a reset follows it
+    // The fail state starts no write-back and drops the queued ones, and a reset follows it. Two
+    // empty sets give eight dirty victims, which the eviction buffer holds while memory takes no
+    // AW at all.
     begin
       int unsigned started;
       int unsigned dropped;
-      env.memory.aw_percent = 2;
-      foreach (sets_used[s]) begin
-        for (int unsigned k = 0; k < META_WAYS; k++) begin
-          directed(k % NUM_META_CLIENTS, make_line(
-                   base_tag + TAG_W'(HOT_TAGS + COLD_LINES + k), sets_used[s]), META_OP_WRITE, 2'd0,
-                   random_word());
+      env.memory.aw_percent = 0;
+      for (int unsigned s = 1; s <= 2; s++) begin
+        line_addr_t written[$];
+        line_addr_t sweep  [$];
+        written.delete();
+        sweep.delete();
+        class_lines(base_tag + TAG_W'(HOT_TAGS + COLD_LINES), sets_used[s], META_WAYS, 0, written);
+        class_lines(~base_tag - TAG_W'(2 * SWEEP_TAG), sets_used[s], META_WAYS, 1, sweep);
+        foreach (written[k]) begin
+          directed(k % NUM_META_CLIENTS, written[k], META_OP_WRITE, 2'd0, random_word());
         end
-        for (int unsigned k = 0; k < META_WAYS; k++) begin
-          directed(0, make_line(~base_tag - TAG_W'(SWEEP_LINES + k), sets_used[s]), META_OP_READ,
-                   2'd0, '0);
-        end
+        foreach (sweep[k]) directed(0, sweep[k], META_OP_READ, 2'd0, '0);
       end
       wait_for_clients("fail state");
       @(negedge clk);
@@ -403,7 +597,9 @@ module tb_meta_cache #(
     // The stimulus must have reached the cases it is built for
     if (seen_miss == 0 || seen_merge == 0 || seen_dirty_victim == 0 || seen_take_back == 0 ||
         seen_writeback_wait == 0 || seen_resource_wait == 0 || seen_replay == 0 ||
-        env.memory.verify_walks == 0 || env.memory.update_walks == 0) begin
+        env.memory.verify_walks == 0 || env.memory.update_walks == 0 || seen_node_insert == 0 ||
+        seen_node_drop_dirty == 0 || seen_node_drop_present == 0 || seen_probe_hit == 0 ||
+        seen_probe_miss == 0 || seen_patch_hit == 0 || seen_node_evicted == 0) begin
       env.sb.fail("a stimulus case was never reached");
     end
     report("stimulus coverage");
@@ -415,6 +611,10 @@ module tb_meta_cache #(
     $display("resource waits %0d, replays %0d", seen_resource_wait, seen_replay);
     $display("verify walks %0d, update walks %0d", env.memory.verify_walks,
              env.memory.update_walks);
+    $display("node inserts %0d, dropped on a dirty victim %0d, dropped as present %0d,",
+             seen_node_insert, seen_node_drop_dirty, seen_node_drop_present);
+    $display("probe hits %0d, probe misses %0d, patch hits %0d, clean nodes evicted %0d",
+             seen_probe_hit, seen_probe_miss, seen_patch_hit, seen_node_evicted);
     $display("fastest read, request offered to response: %0d cycles", env.clients[0].fastest_read);
     if (failed_groups == 0) begin
       $display("PASS tb_meta_cache");
