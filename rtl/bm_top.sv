@@ -605,9 +605,7 @@ module bm_top
       .mac_ctrl_busy_o       (mac_ctrl_busy)
   );
 
-  // The tree engine reaches the cache through its own ports, not a client queue
-  assign cli_cache_req_valid[META_CLIENT_TREE] = 1'b0;
-  assign cli_cache_req[META_CLIENT_TREE] = '0;
+  // Metadata cache
 
   bm_meta_cache #(
       .CACHE_KB(META_CACHE_KB)
@@ -695,7 +693,12 @@ module bm_top
       .cache_tree_line_valid_i  (cache_tree_line_valid),
       .cache_tree_line_data_i   (cache_tree_line_data),
       .tree_cache_update_done_o (tree_cache_update_done),
-      .tree_cache_update_drop_o (tree_cache_update_drop)
+      .tree_cache_update_drop_o (tree_cache_update_drop),
+      .tree_cache_req_valid_o   (cli_cache_req_valid[META_CLIENT_TREE]),
+      .tree_cache_req_o         (cli_cache_req[META_CLIENT_TREE]),
+      .cache_tree_req_ready_i   (cache_cli_req_ready[META_CLIENT_TREE]),
+      .cache_tree_rsp_valid_i   (cache_cli_rsp_valid[META_CLIENT_TREE]),
+      .cache_tree_rsp_i         (cache_cli_rsp[META_CLIENT_TREE])
   );
 
   bm_reenc_seq u_reenc_seq (

@@ -1,8 +1,9 @@
 // Node buffers of the tree engine. Each buffer holds one line of a walk: it is read from memory
 // (or streamed in from the eviction buffer), the parent entry of the walk's child is picked out
 // as the beats arrive, and the full line is hashed on the generation port as soon as it is in.
-// One line reader serves the hashes, the verified fills into the cache and the write-backs of
-// updated nodes, and can present a line as all zero and replace one entry on the way out.
+// One line reader serves the hashes, the verified fills, the node inserts into the cache and the
+// write-backs of updated nodes, and can present a line as all zero and replace one entry on the
+// way out.
 module bm_tree_buffers
   import bm_pkg::*;
   import bm_tree_pkg::*;
@@ -24,6 +25,11 @@ module bm_tree_buffers
     input  logic                           line_valid_i,
     input  node_index_t                    line_index_i,
     input  logic        [  AXI_DATA_W-1:0] line_data_i,
+    // Node words probed from the cache by an update walk
+    input  logic                           probe_write_i,
+    input  node_index_t                    probe_index_i,
+    input  logic        [      BEAT_W-1:0] probe_word_i,
+    input  logic        [  AXI_DATA_W-1:0] probe_data_i,
     // Buffer status
     output logic        [NODE_BUFFERS-1:0] arrived_o,
     output logic        [NODE_BUFFERS-1:0] err_o,
@@ -37,6 +43,14 @@ module bm_tree_buffers
     output logic                           job_ready_o,
     output logic                           job_done_o,
     output logic        [ WALK_SLOT_W-1:0] job_done_slot_o,
+    // Insert beats towards the cache
+    output logic                           insert_valid_o,
+    output node_index_t                    insert_index_o,
+    output line_addr_t                     insert_line_o,
+    output logic        [      BEAT_W-1:0] insert_word_o,
+    output logic        [  AXI_DATA_W-1:0] insert_data_o,
+    input  logic                           insert_ready_i,
+    output logic                           insert_active_o,
     // Write responses
     output logic                           b_valid_o,
     output node_index_t                    b_index_o,
@@ -209,11 +223,16 @@ module bm_tree_buffers
     end
   end
 
-  // Memory beats and streamed beats never meet, because a walk streams its line before it reads
+  // Memory beats, streamed beats and probed words never meet. An update walk streams its line
+  // first, then probes, and reads memory only once every probe is answered, and it runs alone.
   always_comb begin
-    store_write = mem_tree_r_valid_i || line_valid_i;
-    store_write_addr = {line_index_i, line_beat_q};
-    store_wdata = line_data_i;
+    store_write = mem_tree_r_valid_i || line_valid_i || probe_write_i;
+    store_write_addr = {probe_index_i, probe_word_i};
+    store_wdata = probe_data_i;
+    if (line_valid_i) begin
+      store_write_addr = {line_index_i, line_beat_q};
+      store_wdata = line_data_i;
+    end
     if (mem_tree_r_valid_i) begin
       store_write_addr = {r_index, mem_tree_r_i.beat};
       store_wdata = mem_tree_r_i.data;
@@ -292,9 +311,10 @@ module bm_tree_buffers
 
   always_comb begin
     unique case (job_q.kind)
-      JOB_FILL:  out_ready = cache_tree_fill_ready_i;
+      JOB_FILL: out_ready = cache_tree_fill_ready_i;
       JOB_WRITE: out_ready = mem_tree_w_ready_i;
-      default:   out_ready = mac_tree_gen_ready_i || abort_i;
+      JOB_INSERT: out_ready = insert_ready_i;
+      default: out_ready = mac_tree_gen_ready_i || abort_i;
     endcase
   end
 
@@ -387,6 +407,13 @@ module bm_tree_buffers
           beat: out_beat_q
       };
 
+  assign insert_valid_o = out_valid_q && (job_q.kind == JOB_INSERT);
+  assign insert_index_o = job_q.index;
+  assign insert_line_o = line_q[job_q.index];
+  assign insert_word_o = out_beat_q;
+  assign insert_data_o = out_data;
+  assign insert_active_o = job_active_q && (job_q.kind == JOB_INSERT);
+
   assign tree_mem_w_valid_o = out_valid_q && (job_q.kind == JOB_WRITE);
   assign tree_mem_w_o = '{data: out_data, last: out_last_q};
 
@@ -426,6 +453,7 @@ module bm_tree_buffers
     logic release_here;
     logic beat_here;
     logic entry_here;
+    logic probe_entry_here;
     logic hash_start_here;
     logic tag_here;
 
@@ -433,6 +461,13 @@ module bm_tree_buffers
     assign release_here = release_i[n/WALK_LEVELS];
     assign beat_here = mem_tree_r_valid_i && (r_index == INDEX_W'(n));
     assign entry_here = beat_here && (mem_tree_r_i.beat == entry_pos_q[n][ENTRY_POS_W-1:1]);
+    // Only slot 0 runs update walks, so only its buffers take probed words
+    if (n < WALK_LEVELS) begin : g_probe_entry
+      assign probe_entry_here = probe_write_i && (probe_index_i == INDEX_W'(n))
+          && (probe_word_i == entry_pos_q[n][ENTRY_POS_W-1:1]);
+    end else begin : g_no_probe_entry
+      assign probe_entry_here = 1'b0;
+    end
     assign hash_start_here = job_start && (job_next.kind == JOB_HASH)
         && (job_next.index == INDEX_W'(n));
     assign tag_here = mac_tree_gen_valid_i && (gen_index == INDEX_W'(n));
@@ -472,6 +507,9 @@ module bm_tree_buffers
       if (entry_here) begin
         entry_q[n] <= entry_pos_q[n][0] ? mem_tree_r_i.data[AXI_DATA_W-1:TAG_W]
             : mem_tree_r_i.data[TAG_W-1:0];
+      end else if (probe_entry_here) begin
+        entry_q[n] <= entry_pos_q[n][0] ? probe_data_i[AXI_DATA_W-1:TAG_W]
+            : probe_data_i[TAG_W-1:0];
       end
       if (tag_here) begin
         tag_q[n] <= mac_tree_gen_rsp_i.tag;

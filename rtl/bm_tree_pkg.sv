@@ -20,9 +20,10 @@ package bm_tree_pkg;
   typedef logic [TAG_W-1:0] tree_entry_t;
 
   typedef enum logic [1:0] {
-    JOB_HASH  = 2'd0,
-    JOB_FILL  = 2'd1,
-    JOB_WRITE = 2'd2
+    JOB_HASH   = 2'd0,
+    JOB_FILL   = 2'd1,
+    JOB_WRITE  = 2'd2,
+    JOB_INSERT = 2'd3
   } job_kind_e;
 
   // One pass over a buffered line. The line can be read as all zero, and one entry can be
@@ -37,6 +38,23 @@ package bm_tree_pkg;
     logic fail;
     logic [TREE_MSHR_W-1:0] mshr;
   } line_job_t;
+
+  // Node requests to the metadata cache. Every request is answered in order, so a small queue of
+  // owners routes the answers, and nothing is sent without a place in it.
+  localparam int unsigned NODE_REQS = 8;
+  localparam int unsigned NODE_REQ_COUNT_W = $clog2(NODE_REQS + 1);
+
+  typedef enum logic [1:0] {
+    NODE_REQ_PROBE  = 2'd0,
+    NODE_REQ_INSERT = 2'd1,
+    NODE_REQ_PATCH  = 2'd2
+  } node_req_kind_e;
+
+  typedef struct packed {
+    node_req_kind_e kind;
+    node_index_t index;
+    logic [BEAT_W-1:0] word;
+  } node_req_owner_t;
 
   // Entry of a child as its parent holds it
   function automatic tree_entry_t entry_of_tag(tag_t tag);

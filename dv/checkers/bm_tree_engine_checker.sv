@@ -36,6 +36,12 @@ module bm_tree_engine_checker
     input logic                           tree_cache_update_ready_o,
     input logic                           cache_tree_line_valid_i,
     input logic                           tree_cache_update_done_o,
+    input logic                           tree_cache_req_valid_o,
+    input meta_req_t                      tree_cache_req_o,
+    input logic                           cache_tree_req_ready_i,
+    input logic                           cache_tree_rsp_valid_i,
+    input meta_rsp_t                      cache_tree_rsp_i,
+    input logic                           probe_write,
     input logic                           tree_ctrl_fault_valid_o,
     input fault_t                         tree_ctrl_fault_o,
     input logic          [WALK_SLOTS-1:0] slot_idle,
@@ -138,11 +144,95 @@ module bm_tree_engine_checker
       mem_tree_b_valid_i |-> write_open_q[mem_tree_b_i.index])
   else $error("node write response with no write outstanding");
 
-  // Memory beats and streamed line beats share one store write port
+  // Memory beats, streamed line beats and probed words share one store write port
   a_store_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {mem_tree_r_valid_i, cache_tree_line_valid_i, probe_write}
+  ))
+  else $error("two writes of the node store in one cycle");
+
+  // Node requests to the cache: held until taken, tree class only, one answer each
+  localparam int unsigned COUNT_W = $clog2(NODE_REQS + 2);
+
+  logic node_fire;
+  logic [COUNT_W-1:0] node_open_q;
+  logic insert_open_q;
+  line_addr_t insert_line_q;
+  logic [BEAT_W-1:0] insert_word_q;
+
+  assign node_fire = tree_cache_req_valid_o && cache_tree_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_open_q   <= '0;
+      insert_open_q <= 1'b0;
+    end else begin
+      node_open_q <= node_open_q + COUNT_W'(node_fire) - COUNT_W'(cache_tree_rsp_valid_i);
+      if (node_fire) begin
+        insert_open_q <= tree_cache_req_o.op == META_OP_INSERT
+            && tree_cache_req_o.word != BEAT_W'(BEATS_PER_LINE - 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (node_fire) begin
+      insert_line_q <= tree_cache_req_o.line_addr;
+      insert_word_q <= tree_cache_req_o.word;
+    end
+  end
+
+  a_node_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(mem_tree_r_valid_i && cache_tree_line_valid_i))
-  else $error("memory beat and streamed line beat in one cycle");
+      tree_cache_req_valid_o && !cache_tree_req_ready_i |=> tree_cache_req_valid_o
+      && $stable(
+      tree_cache_req_o
+  ))
+  else $error("node request changed before it was taken");
+
+  a_node_req_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tree_cache_req_valid_o |-> tree_cache_req_o.cls == META_CLASS_TREE
+      && tree_cache_req_o.op inside {META_OP_PROBE, META_OP_INSERT, META_OP_PATCH})
+  else $error("node request with class %0d op %0d", tree_cache_req_o.cls, tree_cache_req_o.op);
+
+  a_node_answer_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cache_tree_rsp_valid_i |-> node_open_q != '0)
+  else $error("node answer with no request open");
+
+  a_node_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      node_open_q + COUNT_W'(tree_cache_req_valid_o) <= COUNT_W'(NODE_REQS))
+  else $error("more node requests open than answers have room");
+
+  // The four words of an insert go out back to back, with nothing between them
+  a_insert_back_to_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      insert_open_q |-> tree_cache_req_valid_o && tree_cache_req_o.op == META_OP_INSERT
+      && tree_cache_req_o.line_addr == insert_line_q
+      && tree_cache_req_o.word == insert_word_q + 1'b1)
+  else $error("insert of line %h broken after word %0d", insert_line_q, insert_word_q);
+
+  a_insert_first_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tree_cache_req_valid_o && tree_cache_req_o.op == META_OP_INSERT && !insert_open_q
+      |-> tree_cache_req_o.word == '0)
+  else $error("insert that does not start at word 0");
+
+  // A flush comes only once every node request is answered
+  a_flush_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_flush_i |-> node_open_q == '0 && !tree_cache_req_valid_o)
+  else $error("flush with node requests open");
+
+  c_node_hit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      cache_tree_rsp_valid_i && !cache_tree_rsp_i.miss);
+
+  c_node_room_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      node_open_q + COUNT_W'(tree_cache_req_valid_o) == COUNT_W'(NODE_REQS));
 
   // An update walk runs alone, in slot 0
   a_update_alone :
@@ -193,19 +283,21 @@ module bm_tree_engine_checker
 
   assign quiet = !cache_tree_verify_valid_i && !cache_tree_update_valid_i
       && !cache_tree_line_valid_i && !mem_tree_r_valid_i && !mem_tree_b_valid_i
-      && !mac_tree_gen_valid_i && !ctrl_flush_i && !ctrl_zeroize_i && !tree_ctrl_busy_o;
+      && !mac_tree_gen_valid_i && !ctrl_flush_i && !ctrl_zeroize_i && !tree_ctrl_busy_o
+      && !cache_tree_rsp_valid_i;
 
   a_gate_covers_inputs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cache_tree_verify_valid_i || cache_tree_update_valid_i || cache_tree_line_valid_i
       || mem_tree_r_valid_i || mem_tree_b_valid_i || mac_tree_gen_valid_i || ctrl_flush_i
-      || ctrl_zeroize_i |-> clock_enable)
+      || ctrl_zeroize_i || cache_tree_rsp_valid_i |-> clock_enable)
   else $error("tree engine input with the clock gate closed");
 
   a_gate_covers_outputs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tree_mem_ar_valid_o || tree_mem_aw_valid_o || tree_mem_w_valid_o || tree_mac_gen_valid_o
-      || tree_cache_fill_valid_o || tree_ctrl_fault_valid_o |-> clock_enable)
+      || tree_cache_fill_valid_o || tree_ctrl_fault_valid_o || tree_cache_req_valid_o
+      |-> clock_enable)
   else $error("tree engine output moves with the clock gate closed");
 
   /* verilator lint_off TICKCOUNT */
@@ -221,6 +313,6 @@ module bm_tree_engine_checker
   cover property (@(posedge clk_i) disable iff (!rst_ni) |slot_update);
 
   logic unused_rsp;
-  assign unused_rsp = ^mac_tree_gen_rsp_i ^ tree_cache_update_done_o;
+  assign unused_rsp = ^mac_tree_gen_rsp_i ^ tree_cache_update_done_o ^ (^cache_tree_rsp_i);
 
 endmodule

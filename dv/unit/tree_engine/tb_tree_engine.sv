@@ -1,6 +1,7 @@
 // Tree engine unit testbench: metadata cache, tree engine and MAC engine against a memory model
 module tb_tree_engine #(
-    parameter int unsigned CACHE_KB = 4
+    parameter int unsigned CACHE_KB   = 4,
+    parameter bit          NODE_MODEL = 1'b1
 );
   import bm_pkg::*;
   import bm_crypto_pkg::*;
@@ -11,6 +12,13 @@ module tb_tree_engine #(
   localparam int unsigned WAIT_LIMIT = 400000;
   localparam int unsigned RANDOM_PAGES = 40;
   localparam int unsigned RANDOM_REQUESTS = 1500;
+  localparam int unsigned CLIENTS = 3;
+  localparam int unsigned WALKS = bm_tree_pkg::WALK_SLOTS;
+
+  // The test clients use every cache port but the tree engine's own
+  function automatic int unsigned slot_of(int unsigned client);
+    return (client < META_CLIENT_TREE) ? client : client + 1;
+  endfunction
 
   logic clk;
   logic rst_n;
@@ -34,6 +42,32 @@ module tb_tree_engine #(
   logic [NUM_META_CLIENTS-1:0] req_ready;
   logic [NUM_META_CLIENTS-1:0] rsp_valid;
   meta_rsp_t rsp[NUM_META_CLIENTS];
+  logic [CLIENTS-1:0] client_valid;
+  meta_req_t client_req[CLIENTS];
+
+  logic node_req_valid;
+  meta_req_t node_req;
+  logic node_req_ready;
+  logic node_rsp_valid;
+  meta_rsp_t node_rsp;
+  logic model_ready;
+  logic model_rsp_valid;
+  meta_rsp_t model_rsp;
+
+  // The tree engine's node requests go to the node model or to the cache under test
+  always_comb begin
+    req_valid = '0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      req_valid[slot_of(c)] = client_valid[c];
+      req[slot_of(c)] = client_req[c];
+    end
+    req_valid[META_CLIENT_TREE] = !NODE_MODEL && node_req_valid;
+    req[META_CLIENT_TREE] = node_req;
+  end
+
+  assign node_req_ready = NODE_MODEL ? model_ready : req_ready[META_CLIENT_TREE];
+  assign node_rsp_valid = NODE_MODEL ? model_rsp_valid : rsp_valid[META_CLIENT_TREE];
+  assign node_rsp = NODE_MODEL ? model_rsp : rsp[META_CLIENT_TREE];
 
   logic cache_ar_valid;
   eng_cmd_t cache_ar;
@@ -178,7 +212,12 @@ module tb_tree_engine #(
       .cache_tree_line_valid_i   (cache_tree_line_valid),
       .cache_tree_line_data_i    (cache_tree_line_data),
       .tree_cache_update_done_o  (tree_cache_update_done),
-      .tree_cache_update_drop_o  (tree_cache_update_drop)
+      .tree_cache_update_drop_o  (tree_cache_update_drop),
+      .tree_cache_req_valid_o    (node_req_valid),
+      .tree_cache_req_o          (node_req),
+      .cache_tree_req_ready_i    (node_req_ready),
+      .cache_tree_rsp_valid_i    (node_rsp_valid),
+      .cache_tree_rsp_i          (node_rsp)
   );
 
   logic mac_chk_mask_ready;
@@ -224,7 +263,8 @@ module tb_tree_engine #(
   shared_memory memory;
   engine_port cache_port;
   engine_port tree_port;
-  client_driver clients[NUM_META_CLIENTS];
+  client_driver clients[CLIENTS];
+  node_cache nodes;
   layout map;
   reference_tree reference;
   line_data_t contents[line_addr_t];
@@ -236,6 +276,7 @@ module tb_tree_engine #(
   int unsigned update_walks;
   int unsigned urgent_updates;
   int unsigned concurrent_cycles;
+  int unsigned node_hits;
   int unsigned most_walks;
 
   function automatic logic [AXI_DATA_W-1:0] expected_word(line_addr_t line,
@@ -261,6 +302,7 @@ module tb_tree_engine #(
       cache_port.plan();
       tree_port.plan();
       foreach (clients[c]) clients[c].plan();
+      nodes.plan();
     end
     if (memory != null) begin
       cache_ar_ready = cache_port.ar_ready;
@@ -278,9 +320,12 @@ module tb_tree_engine #(
       tree_b_valid = tree_port.b_valid && rst_n;
       tree_b = tree_port.b;
       foreach (clients[c]) begin
-        req_valid[c] = clients[c].valid && rst_n;
-        req[c] = clients[c].req;
+        client_valid[c] = clients[c].valid && rst_n;
+        client_req[c]   = clients[c].req;
       end
+      model_ready = nodes.ready && rst_n;
+      model_rsp_valid = nodes.rsp_valid && rst_n;
+      model_rsp = nodes.rsp;
     end
     #1;
     if (memory != null && rst_n) begin
@@ -291,9 +336,10 @@ module tb_tree_engine #(
       if (tree_aw_valid && tree_aw_ready) tree_port.on_aw(tree_aw);
       if (tree_w_valid && tree_w_ready) tree_port.on_w(tree_w);
       foreach (clients[c]) begin
-        if (rsp_valid[c]) clients[c].on_response(rsp[c]);
-        if (req_valid[c] && req_ready[c]) clients[c].on_accept();
+        if (rsp_valid[slot_of(c)]) clients[c].on_response(rsp[slot_of(c)]);
+        if (req_valid[slot_of(c)] && req_ready[slot_of(c)]) clients[c].on_accept();
       end
+      if (NODE_MODEL && node_req_valid && node_req_ready) nodes.on_request(node_req);
       if (tree_fault_valid) faults.push_back(tree_fault);
       if (cache_fault_valid) begin
         memory.fail($sformatf(
@@ -304,6 +350,7 @@ module tb_tree_engine #(
       urgent_updates += int'(cache_tree_update_valid && tree_cache_update_ready
                              && cache_tree_update_urgent);
       concurrent_cycles += int'($countones(~u_tree.slot_idle) > 2);
+      node_hits += int'(node_rsp_valid && !node_rsp.miss);
       if ($countones(~u_tree.slot_idle) > most_walks) most_walks = $countones(~u_tree.slot_idle);
     end
   end
@@ -330,7 +377,7 @@ module tb_tree_engine #(
       @(negedge clk);
       #2;
       waited++;
-      quiet_cycles = (clients_done() && cache_idle && !tree_busy && cache_port.quiet()
+      quiet_cycles = (clients_done() && cache_idle && !tree_busy && nodes.quiet() && cache_port.quiet()
                       && tree_port.quiet()) ? quiet_cycles + 1 : 0;
       if (waited > WAIT_LIMIT) begin
         memory.fail($sformatf("%s: never went idle", what));
@@ -418,6 +465,24 @@ module tb_tree_engine #(
     end
   endtask
 
+  // Nodes of a page's path on levels 1 to upto leave the chip. The cache under test loses them
+  // to fresh counter blocks of their sets.
+  task automatic drop_levels(longint unsigned page, int unsigned upto);
+    for (int unsigned k = 1; k <= upto && k < map.depth; k++) begin
+      if (NODE_MODEL) nodes.evict(map.node_line(k, page >> (3 * k)));
+      else sweep_set(map.node_line(k, page >> (3 * k)));
+    end
+  endtask
+
+  // Engine reads and writes of the lines of one path since a mark
+  function automatic int unsigned count_lines(line_addr_t lines[$], int unsigned from,
+                                              line_addr_t line);
+    int unsigned count;
+    count = 0;
+    for (int unsigned i = from; i < lines.size(); i++) count += int'(lines[i] == line);
+    return count;
+  endfunction
+
   // Every counter block that was written has left the chip, so memory and root must match the
   // tree built from them
   task automatic check_tree(string what);
@@ -464,6 +529,8 @@ module tb_tree_engine #(
     @(negedge clk);
     rst_n = 1'b0;
     foreach (clients[c]) clients[c].forget();
+    nodes.forget();
+    memory.engine_written.delete();
     cache_port.forget();
     tree_port.forget();
     faults.delete();
@@ -509,8 +576,8 @@ module tb_tree_engine #(
 
     // A zero root hides whatever memory holds below it
     reads_before = tree_port.reads_done;
-    for (int c = 0; c < NUM_META_CLIENTS; c++) begin
-      read_line(c, map.ctr_line(page + longint'(c) * 8 + 16), EXPECT_DATA);
+    for (int c = 0; c < WALKS; c++) begin
+      read_line(c % CLIENTS, map.ctr_line(page + longint'(c) * 8 + 16), EXPECT_DATA);
     end
     wait_for_idle(name);
     if (tree_port.reads_done - reads_before < 4 * map.depth) begin
@@ -537,7 +604,7 @@ module tb_tree_engine #(
     report($sformatf("%s: zero entry in a written node", name));
 
     // A second update walk changes one entry of nodes that already hold another
-    write_line(3, map.ctr_line(sibling));
+    write_line(2, map.ctr_line(sibling));
     wait_for_idle(name);
     sweep_set(map.ctr_line(sibling));
     sweep_set(line);
@@ -547,9 +614,11 @@ module tb_tree_engine #(
     wait_for_idle(name);
     report($sformatf("%s: update walk into written nodes", name));
 
-    // A modified node at any level fails the walk with that level, and nothing is installed
+    // A modified node at any level fails the walk with that level, and nothing is installed. The
+    // levels up to the modified one are dropped from the chip, so that the walk reads them.
     for (int unsigned k = 0; k < map.depth; k++) begin
       sweep_set(line);
+      drop_levels(page, k);
       saved = memory.store.get(path[k]);
       memory.store.put(path[k], saved ^ (line_data_t'(1) << $urandom_range(LINE_W - 1, 0)));
       read_line(2, line, EXPECT_ERROR);
@@ -557,7 +626,7 @@ module tb_tree_engine #(
       expect_fault($sformatf("%s: tamper at level %0d", name, k), FAULT_TREE_VERIFY, k, path[k],
                    1'b0);
       memory.store.put(path[k], saved);
-      read_line(3, line, EXPECT_DATA);
+      read_line(1, line, EXPECT_DATA);
       wait_for_idle(name);
     end
     report($sformatf("%s: tampered node at every level", name));
@@ -567,6 +636,7 @@ module tb_tree_engine #(
       int unsigned k;
       k = $urandom_range(map.depth - 1, 0);
       sweep_set(line);
+      drop_levels(page, k);
       memory.read_error[path[k]] = 1;
       read_line(0, line, EXPECT_ERROR);
       wait_for_idle(name);
@@ -579,7 +649,7 @@ module tb_tree_engine #(
 
     // Random reads and writes from four clients on their own pages, then a drain
     begin
-      longint unsigned pool[NUM_META_CLIENTS][$];
+      longint unsigned pool[CLIENTS][$];
       bit taken[longint unsigned];
       for (int unsigned n = 0; n < RANDOM_PAGES; n++) begin
         longint unsigned random_page;
@@ -588,7 +658,7 @@ module tb_tree_engine #(
             : longint'($urandom_range(int'(map.pages() / 2 - 1), 0));
         if (taken.exists(random_page)) continue;
         taken[random_page] = 1;
-        pool[n%NUM_META_CLIENTS].push_back(random_page);
+        pool[n%CLIENTS].push_back(random_page);
       end
       foreach (clients[c]) begin
         clients[c].max_outstanding = $urandom_range(8, 1);
@@ -597,7 +667,7 @@ module tb_tree_engine #(
       for (int unsigned r = 0; r < RANDOM_REQUESTS; r++) begin
         int unsigned c;
         line_addr_t  random_line;
-        c = $urandom_range(NUM_META_CLIENTS - 1, 0);
+        c = $urandom_range(CLIENTS - 1, 0);
         random_line = map.ctr_line(pool[c][$urandom_range(pool[c].size()-1, 0)]);
         if (chance(30)) begin
           logic [BEAT_W-1:0] word;
@@ -628,8 +698,8 @@ module tb_tree_engine #(
           burst_line = map.ctr_line(base + longint'(SETS) * longint'(k));
           set_word(burst_line, 2'd1, random_word());
           written[burst_line] = 1;
-          clients[k%NUM_META_CLIENTS].push(META_OP_WRITE, burst_line, 2'd1, expected_word(
-                                           burst_line, 2'd1), EXPECT_DATA);
+          clients[k%CLIENTS].push(META_OP_WRITE, burst_line, 2'd1, expected_word(burst_line, 2'd1),
+                                  EXPECT_DATA);
         end
         wait_for_idle(name);
         tree_port.latency_min = 4;
@@ -646,6 +716,248 @@ module tb_tree_engine #(
     report($sformatf("%s: random traffic and drain", name));
   endtask
 
+  // Nodes on chip: verify walks stop at the lowest ancestor on chip and insert what they verified,
+  // and update walks copy the levels on chip, write every level and patch the copies
+  task automatic run_node_cache(int unsigned region_log2, logic [AXI_ADDR_W-1:0] meta_base);
+    string name;
+    longint unsigned page;
+    line_addr_t line;
+    line_addr_t path[TREE_DEPTH_MAX];
+    int unsigned reads_from;
+    int unsigned writes_from;
+    int unsigned inserts_from;
+    int unsigned patches_from;
+    line_data_t saved;
+
+    start(region_log2, meta_base);
+    name = $sformatf("node cache, depth %0d", map.depth);
+    page = longint'($urandom_range(int'(map.pages() / 2 - 1), 0));
+    line = map.ctr_line(page);
+    for (int unsigned k = 0; k < map.depth; k++) path[k] = map.node_line(k, page >> (3 * k));
+
+    // The first update walk finds every ancestor off chip, writes it and puts it on chip
+    write_line(0, line);
+    wait_for_idle(name);
+    writes_from = tree_port.write_lines.size();
+    sweep_set(line);
+    for (int unsigned k = 1; k < map.depth; k++) begin
+      if (count_lines(tree_port.write_lines, writes_from, path[k]) != 1) begin
+        memory.fail($sformatf(
+                    "%s: level %0d written %0d times by one update walk",
+                    name,
+                    k,
+                    count_lines(
+                        tree_port.write_lines, writes_from, path[k]
+                    )
+                    ));
+      end
+      if (!nodes.holds(path[k])) memory.fail($sformatf("%s: level %0d not inserted", name, k));
+    end
+    nodes.check_clean(name);
+    check_tree(name);
+    report($sformatf("%s: update walk inserts the nodes it wrote", name));
+
+    // A verify walk reads only the levels below the lowest ancestor on chip
+    for (int unsigned k = 1; k <= map.depth; k++) begin
+      sweep_set(line);
+      drop_levels(page, k - 1);
+      reads_from   = tree_port.read_lines.size();
+      inserts_from = nodes.inserted_lines.size();
+      read_line(k % CLIENTS, line, EXPECT_DATA);
+      wait_for_idle(name);
+      if (tree_port.read_lines.size() - reads_from != k) begin
+        memory.fail($sformatf(
+                    "%s: %0d reads with level %0d on chip, expected %0d",
+                    name,
+                    tree_port.read_lines.size() - reads_from,
+                    k,
+                    k
+                    ));
+      end
+      for (int unsigned j = 0; j < k; j++) begin
+        if (count_lines(tree_port.read_lines, reads_from, path[j]) != 1) begin
+          memory.fail($sformatf("%s: level %0d not read once with level %0d on chip", name, j, k));
+        end
+      end
+      if (nodes.inserted_lines.size() - inserts_from != k - 1) begin
+        memory.fail($sformatf(
+                    "%s: %0d nodes inserted by a walk that read %0d",
+                    name,
+                    nodes.inserted_lines.size() - inserts_from,
+                    k - 1
+                    ));
+      end
+    end
+    report($sformatf("%s: verify walks stop at the lowest ancestor on chip", name));
+
+    // A sibling below a node on chip has a zero entry there, so its levels are never inserted
+    for (int unsigned k = 1; k < map.depth; k++) begin
+      longint unsigned sibling;
+      sibling = page ^ (64'd1 << (3 * (k - 1)));
+      reads_from = tree_port.read_lines.size();
+      inserts_from = nodes.inserted_lines.size();
+      read_line(0, map.ctr_line(sibling), EXPECT_DATA);
+      wait_for_idle(name);
+      if (tree_port.read_lines.size() - reads_from != k) begin
+        memory.fail($sformatf(
+                    "%s: sibling below level %0d read %0d lines",
+                    name,
+                    k,
+                    tree_port.read_lines.size() - reads_from
+                    ));
+      end
+      if (nodes.inserted_lines.size() != inserts_from) begin
+        memory.fail($sformatf("%s: node below a zero entry inserted", name));
+      end
+    end
+    report($sformatf("%s: zero entry below a node on chip", name));
+
+    // A changed memory copy of a node on chip goes unseen, and is found once the node has left
+    begin
+      int unsigned k;
+      k = $urandom_range(map.depth - 1, 1);
+      sweep_set(line);
+      drop_levels(page, k - 1);
+      saved = memory.store.get(path[k]);
+      memory.store.put(path[k], saved ^ (line_data_t'(1) << $urandom_range(LINE_W - 1, 0)));
+      reads_from = tree_port.read_lines.size();
+      read_line(1, line, EXPECT_DATA);
+      wait_for_idle(name);
+      if (count_lines(tree_port.read_lines, reads_from, path[k]) != 0) begin
+        memory.fail($sformatf("%s: level %0d read while on chip", name, k));
+      end
+      sweep_set(line);
+      drop_levels(page, k);
+      read_line(2, line, EXPECT_ERROR);
+      wait_for_idle(name);
+      expect_fault($sformatf("%s: changed level %0d after leaving the chip", name, k),
+                   FAULT_TREE_VERIFY, k, path[k], 1'b0);
+      memory.store.put(path[k], saved);
+    end
+    report($sformatf("%s: node on chip trusted until it leaves", name));
+
+    // An update walk copies the levels on chip, reads the rest, writes every level and patches
+    // the copies
+    begin
+      bit on_chip[TREE_DEPTH_MAX];
+      int unsigned kept;
+      sweep_set(line);
+      drop_levels(page, map.depth);
+      read_line(0, line, EXPECT_DATA);
+      wait_for_idle(name);
+      write_line(1, line);
+      wait_for_idle(name);
+      // Level 1 is on chip when the walk starts, but leaves before its last word is probed
+      kept = 0;
+      for (int unsigned k = 1; k < map.depth; k++) begin
+        on_chip[k] = (k == 3) ? 1'b1 : ((k < 3) ? 1'b0 : chance(50));
+        if (!on_chip[k] && k != 1) nodes.evict(path[k]);
+        kept += int'(on_chip[k]);
+      end
+      nodes.drop_at_word[path[1]] = BEAT_W'($urandom_range(BEATS_PER_LINE - 1, 1));
+      reads_from = tree_port.read_lines.size();
+      writes_from = tree_port.write_lines.size();
+      patches_from = nodes.patched_lines.size();
+      sweep_set(line);
+      for (int unsigned k = 1; k < map.depth; k++) begin
+        if (count_lines(tree_port.write_lines, writes_from, path[k]) != 1) begin
+          memory.fail($sformatf("%s: level %0d not written once", name, k));
+        end
+        if (count_lines(tree_port.read_lines, reads_from, path[k]) != int'(!on_chip[k])) begin
+          memory.fail($sformatf(
+                      "%s: level %0d on chip %0d read %0d times",
+                      name,
+                      k,
+                      on_chip[k],
+                      count_lines(
+                          tree_port.read_lines, reads_from, path[k]
+                      )
+                      ));
+        end
+        if (count_lines(nodes.patched_lines, patches_from, path[k]) != int'(on_chip[k])) begin
+          memory.fail($sformatf(
+                      "%s: level %0d on chip %0d patched %0d times",
+                      name,
+                      k,
+                      on_chip[k],
+                      count_lines(
+                          nodes.patched_lines, patches_from, path[k]
+                      )
+                      ));
+        end
+        if (!nodes.holds(path[k])) begin
+          memory.fail($sformatf("%s: level %0d not on chip after the update walk", name, k));
+        end
+      end
+      if (nodes.patched_lines.size() - patches_from != kept) begin
+        memory.fail($sformatf(
+                    "%s: %0d patches for %0d levels on chip",
+                    name,
+                    nodes.patched_lines.size() - patches_from,
+                    kept
+                    ));
+      end
+      nodes.check_clean(name);
+      check_tree(name);
+      read_line(2, line, EXPECT_DATA);
+      wait_for_idle(name);
+    end
+    report($sformatf("%s: update walk with levels on chip", name));
+
+    // Random traffic while nodes leave the chip at random, probes miss on any word and inserts
+    // are refused. Each client keeps to its own pages, because the cache orders requests only
+    // within a client.
+    begin
+      longint unsigned pool[CLIENTS][$];
+      bit taken[longint unsigned];
+      nodes.drop_percent = 10;
+      nodes.probe_miss_percent = 10;
+      nodes.insert_drop_percent = 20;
+      nodes.latency_max = 20;
+      nodes.ready_percent = 70;
+      for (int unsigned n = 0; n < 24; n++) begin
+        longint unsigned random_page;
+        random_page = (n % 2 == 0) ? (page & ~64'd63) + 64'($urandom_range(63, 0)) :
+            longint'($urandom_range(int'(map.pages() / 2 - 1), 0));
+        if (taken.exists(random_page)) continue;
+        taken[random_page] = 1;
+        pool[n%CLIENTS].push_back(random_page);
+      end
+      foreach (clients[c]) clients[c].max_outstanding = $urandom_range(8, 1);
+      for (int unsigned r = 0; r < RANDOM_REQUESTS / 2; r++) begin
+        int unsigned c;
+        line_addr_t random_line;
+        logic [BEAT_W-1:0] word;
+        c = $urandom_range(CLIENTS - 1, 0);
+        random_line = map.ctr_line(pool[c][$urandom_range(pool[c].size()-1, 0)]);
+        word = BEAT_W'($urandom_range(BEATS_PER_LINE - 1, 0));
+        if (chance(30)) begin
+          set_word(random_line, word, random_word());
+          written[random_line] = 1;
+          clients[c].push(META_OP_WRITE, random_line, word, expected_word(random_line, word),
+                          EXPECT_DATA);
+        end else begin
+          clients[c].push(META_OP_READ, random_line, word, expected_word(random_line, word),
+                          EXPECT_DATA);
+        end
+        if (r % 64 == 63) wait_cycles($urandom_range(200, 0));
+      end
+      wait_for_idle(name);
+      foreach (clients[c]) clients[c].max_outstanding = 8;
+      for (int unsigned set = 0; set < SETS; set++) begin
+        sweep_set(map.ctr_base + line_addr_t'(set));
+      end
+      nodes.check_clean(name);
+      check_tree(name);
+      nodes.drop_percent = 0;
+      nodes.probe_miss_percent = 0;
+      nodes.insert_drop_percent = 0;
+      nodes.latency_max = 6;
+      nodes.ready_percent = 100;
+    end
+    report($sformatf("%s: random traffic with nodes dropped", name));
+  endtask
+
   // Update walks that meet a bad ancestor or a failed write-back are fatal
   task automatic run_update_faults();
     longint unsigned page;
@@ -656,10 +968,14 @@ module tb_tree_engine #(
     int unsigned writes_before;
     int unsigned cache_writes_before;
 
+    // The parent must leave the chip without taking the dirty block with it, so the two sit in
+    // different sets
     start(26, 40'h10_0000_0000);
-    page   = longint'($urandom_range(500, 8)) * 8;
-    line   = map.ctr_line(page);
-    parent = map.node_line(1, page >> 3);
+    do begin
+      page   = longint'($urandom_range(500, 8)) * 8;
+      line   = map.ctr_line(page);
+      parent = map.node_line(1, page >> 3);
+    end while (line % SETS == parent % SETS);
 
     write_line(0, line);
     wait_for_idle("update faults");
@@ -668,6 +984,7 @@ module tb_tree_engine #(
     wait_for_idle("update faults");
     saved = memory.store.get(parent);
     memory.store.put(parent, saved ^ (line_data_t'(1) << 77));
+    drop_levels(page, 1);
     kept = memory.store.get(line);
     sweep_set(line);
     expect_fault("update walk over a modified parent", FAULT_TREE_UPDATE, 1, parent, 1'b1);
@@ -681,6 +998,7 @@ module tb_tree_engine #(
     write_line(1, line);
     wait_for_idle("update faults");
     memory.read_error[parent] = 1;
+    drop_levels(page, 1);
     kept = memory.store.get(line);
     sweep_set(line);
     expect_fault("read error in an update walk", FAULT_TREE_UPDATE, 1, parent, 1'b1);
@@ -698,8 +1016,8 @@ module tb_tree_engine #(
 
     // Zeroization ends the walks in flight with an answer to every request and no fault
     start(26, 40'h10_0000_0000);
-    for (int c = 0; c < NUM_META_CLIENTS; c++) begin
-      read_line(c, map.ctr_line(page + 64 * longint'(c)), EXPECT_ANY);
+    for (int c = 0; c < WALKS; c++) begin
+      read_line(c % CLIENTS, map.ctr_line(page + 64 * longint'(c)), EXPECT_ANY);
     end
     wait_cycles($urandom_range(40, 5));
     @(negedge clk);
@@ -765,20 +1083,25 @@ module tb_tree_engine #(
     memory = new();
     cache_port = new("cache", memory);
     tree_port = new("tree", memory);
-    foreach (clients[c]) clients[c] = new(c, memory);
+    foreach (clients[c]) clients[c] = new(slot_of(c), memory);
+    nodes = new(memory, tree_port);
     rst_n = 1'b0;
     flush = 1'b0;
     zeroize = 1'b0;
     key_load = 1'b0;
     mac_key = '0;
     cfg = '0;
-    req_valid = '0;
+    client_valid = '0;
+    model_ready = 1'b0;
+    model_rsp_valid = 1'b0;
+    model_rsp = '0;
     failed_groups = 0;
     group_errors = 0;
     verify_walks = 0;
     update_walks = 0;
     urgent_updates = 0;
     concurrent_cycles = 0;
+    node_hits = 0;
     most_walks = 0;
     if (model_self_test() != 0) begin
       $error("libcrypto model self test failed");
@@ -787,10 +1110,16 @@ module tb_tree_engine #(
 
     run_depth(26, 40'h00_1000_0000);
     run_depth(34, 40'h80_0000_0000);
+    if (NODE_MODEL) begin
+      run_node_cache(27, 40'h10_0000_0000);
+      run_node_cache(32, 40'h20_0000_0000);
+    end
     run_update_faults();
 
     if (verify_walks == 0 || update_walks == 0 || urgent_updates == 0
-        || concurrent_cycles == 0 || most_walks < NUM_META_CLIENTS) begin
+        || concurrent_cycles == 0 || most_walks < WALKS || node_hits == 0 || (NODE_MODEL && (nodes.probe_hits == 0
+        || nodes.patch_hits == 0 || nodes.inserts == 0 || nodes.insert_drops == 0
+        || nodes.fallbacks == 0))) begin
       memory.fail("a stimulus case was never reached");
     end
     report("stimulus coverage");
@@ -800,6 +1129,10 @@ module tb_tree_engine #(
              tree_port.writes_done);
     $display("cycles with more than two walks running: %0d, most walks at once: %0d",
              concurrent_cycles, most_walks);
+    $display(
+        "node probes %0d (%0d hits), inserts %0d (%0d refused), patches %0d (%0d hits), %0d %s",
+        nodes.probes, nodes.probe_hits, nodes.inserts, nodes.insert_drops, nodes.patches,
+        nodes.patch_hits, nodes.fallbacks, "probes missed after a hit on the word before");
     if (failed_groups == 0) begin
       $display("PASS tb_tree_engine");
     end else begin

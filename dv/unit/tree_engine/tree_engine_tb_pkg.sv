@@ -115,6 +115,7 @@ package tree_engine_tb_pkg;
     int unsigned writes_in_flight[line_addr_t];
     bit read_error[line_addr_t];
     bit write_error[line_addr_t];
+    line_data_t engine_written[line_addr_t];
     int unsigned errors;
     longint cycle;
 
@@ -151,6 +152,7 @@ package tree_engine_tb_pkg;
     int unsigned reads_done;
     int unsigned writes_done;
     line_addr_t read_lines[$];
+    line_addr_t write_lines[$];
 
     bit ar_ready;
     bit aw_ready;
@@ -223,6 +225,7 @@ package tree_engine_tb_pkg;
       end
       write_busy[write.index] = 1;
       memory.writes_in_flight[write.line] = 1;
+      write_lines.push_back(write.line);
       writes.push_back(write);
     endfunction
 
@@ -289,9 +292,240 @@ package tree_engine_tb_pkg;
         b.index = write.index;
         b.resp  = write.err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         if (!write.err) memory.store.put(write.line, write.data);
+        memory.engine_written[write.line] = write.data;
         write_busy[write.index] = 0;
         memory.writes_in_flight[write.line] = 0;
         writes_done++;
+      end
+    endfunction
+  endclass
+
+  // Data of the newest write of a line, in flight or done, and whether there is one
+  function automatic bit newest_write(engine_port port, line_addr_t line, output line_data_t data);
+    for (int i = port.responses.size() - 1; i >= 0; i--) begin
+      if (port.responses[i].line == line) begin
+        data = port.responses[i].data;
+        return 1;
+      end
+    end
+    if (port.memory.engine_written.exists(line)) begin
+      data = port.memory.engine_written[line];
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  typedef struct {
+    meta_rsp_t rsp;
+    longint due;
+  } node_answer_t;
+
+  // Tree-node side of the metadata cache as the tree client sees it. Requests are decided in the
+  // order they are taken and answered in that order after a random delay. Lines are dropped at
+  // random, so a probe can miss on any word and an insert can be refused.
+  class node_cache;
+    shared_memory memory;
+    engine_port port;
+    line_data_t lines[line_addr_t];
+    bit owned[line_addr_t];
+    logic [BEAT_W-1:0] drop_at_word[line_addr_t];
+    bit insert_open;
+    line_addr_t insert_line;
+    logic [BEAT_W-1:0] insert_word;
+    node_answer_t answers[$];
+    longint last_due;
+    int unsigned ready_percent;
+    int unsigned latency_min;
+    int unsigned latency_max;
+    int unsigned drop_percent;
+    int unsigned probe_miss_percent;
+    int unsigned insert_drop_percent;
+    int unsigned probes;
+    int unsigned probe_hits;
+    int unsigned inserts;
+    int unsigned insert_drops;
+    int unsigned patches;
+    int unsigned patch_hits;
+    int unsigned fallbacks;
+    bit last_probe_hit;
+    line_addr_t last_probe_line;
+    logic [BEAT_W-1:0] last_probe_word;
+    line_addr_t inserted_lines[$];
+    line_addr_t patched_lines[$];
+
+    bit ready;
+    bit rsp_valid;
+    meta_rsp_t rsp;
+
+    function new(shared_memory memory, engine_port port);
+      this.memory = memory;
+      this.port = port;
+      ready_percent = 100;
+      latency_min = 1;
+      latency_max = 6;
+      drop_percent = 0;
+      probe_miss_percent = 0;
+      insert_drop_percent = 0;
+      forget();
+    endfunction
+
+    function void forget();
+      lines.delete();
+      owned.delete();
+      drop_at_word.delete();
+      answers.delete();
+      insert_open = 0;
+      last_due = 0;
+      ready = 0;
+      rsp_valid = 0;
+    endfunction
+
+    function bit quiet();
+      return answers.size() == 0;
+    endfunction
+
+    function void evict(line_addr_t line);
+      lines.delete(line);
+      owned.delete(line);
+    endfunction
+
+    function bit holds(line_addr_t line);
+      return lines.exists(line) && !owned.exists(line);
+    endfunction
+
+    function void drop_random();
+      line_addr_t all[$];
+      foreach (lines[line]) all.push_back(line);
+      if (all.size() != 0) evict(all[$urandom_range(all.size()-1, 0)]);
+    endfunction
+
+    function void plan();
+      ready = chance(ready_percent);
+      rsp_valid = 0;
+      if (answers.size() != 0 && answers[0].due <= memory.cycle) begin
+        rsp_valid = 1;
+        rsp = answers.pop_front().rsp;
+      end
+    endfunction
+
+    function void answer(meta_req_t req, bit miss, logic [AXI_DATA_W-1:0] rdata);
+      node_answer_t item;
+      longint due;
+      item.rsp = '0;
+      item.rsp.rdata = rdata;
+      item.rsp.tag = req.tag;
+      item.rsp.miss = miss;
+      due = memory.cycle + longint'($urandom_range(latency_max, latency_min));
+      if (due <= last_due) due = last_due + 1;
+      last_due = due;
+      item.due = due;
+      answers.push_back(item);
+    endfunction
+
+    function void on_request(meta_req_t req);
+      line_addr_t line;
+      line_data_t data;
+      line = req.line_addr;
+      if (req.cls != META_CLASS_TREE) memory.fail($sformatf("node request of class %0d", req.cls));
+      if (insert_open && !(req.op == META_OP_INSERT && line == insert_line
+                           && req.word == insert_word + 1'b1)) begin
+        memory.fail($sformatf("insert of %h broken after word %0d", insert_line, insert_word));
+        insert_open = 0;
+      end
+      if (chance(drop_percent)) drop_random();
+      unique case (req.op)
+        META_OP_PROBE: begin
+          probes++;
+          if (holds(line) && chance(probe_miss_percent)) evict(line);
+          if (drop_at_word.exists(line) && drop_at_word[line] == req.word) begin
+            evict(line);
+            drop_at_word.delete(line);
+          end
+          if (holds(line)) begin
+            probe_hits++;
+            data = lines[line];
+            answer(req, 0, data[req.word]);
+          end else begin
+            if (last_probe_hit && last_probe_line == line && req.word == last_probe_word + 1'b1) begin
+              fallbacks++;
+            end
+            answer(req, 1, '0);
+          end
+          last_probe_hit  = holds(line);
+          last_probe_line = line;
+          last_probe_word = req.word;
+        end
+        META_OP_INSERT: begin
+          insert_open = (req.word != BEAT_W'(BEATS_PER_LINE - 1));
+          insert_line = line;
+          insert_word = req.word;
+          if (req.word == '0) begin
+            if (!lines.exists(line) && !chance(insert_drop_percent)) begin
+              data = '0;
+              data[0] = req.wdata;
+              lines[line] = data;
+              owned[line] = 1;
+              answer(req, 0, '0);
+            end else begin
+              insert_drops++;
+              answer(req, 1, '0);
+            end
+          end else if (lines.exists(line) && owned.exists(line)) begin
+            data = lines[line];
+            data[req.word] = req.wdata;
+            lines[line] = data;
+            answer(req, 0, '0);
+            if (req.word == BEAT_W'(BEATS_PER_LINE - 1)) begin
+              owned.delete(line);
+              inserts++;
+              inserted_lines.push_back(line);
+              check_insert(line, data);
+            end
+          end else begin
+            answer(req, 1, '0);
+          end
+        end
+        META_OP_PATCH: begin
+          patches++;
+          patched_lines.push_back(line);
+          if (holds(line)) begin
+            patch_hits++;
+            data = lines[line];
+            if (req.wmask[0]) data[req.word][TAG_W-1:0] = req.wdata[TAG_W-1:0];
+            if (req.wmask[1]) data[req.word][AXI_DATA_W-1:TAG_W] = req.wdata[AXI_DATA_W-1:TAG_W];
+            lines[line] = data;
+            answer(req, 0, '0);
+          end else begin
+            answer(req, 1, '0);
+          end
+        end
+        default: begin
+          memory.fail($sformatf("node request with op %0d", req.op));
+          answer(req, 1, '0);
+        end
+      endcase
+    endfunction
+
+    // A node goes on chip only as the engine last wrote it, which also keeps out nodes below a
+    // zero entry and nodes that failed their check
+    function void check_insert(line_addr_t line, line_data_t data);
+      line_data_t written;
+      if (!newest_write(port, line, written)) begin
+        memory.fail($sformatf("node %h inserted but never written in this session", line));
+      end else if (written != data) begin
+        memory.fail($sformatf("node %h inserted as %h, last written as %h", line, data, written));
+      end
+    endfunction
+
+    // Nodes on chip are never dirty
+    function void check_clean(string what);
+      foreach (lines[line]) begin
+        line_data_t written;
+        if (owned.exists(line)) begin
+          memory.fail($sformatf("%s: node %h still owned by an insert", what, line));
+        end else if (!newest_write(port, line, written) || written != lines[line]) begin
+          memory.fail($sformatf("%s: node %h on chip differs from memory", what, line));
+        end
       end
     endfunction
   endclass
