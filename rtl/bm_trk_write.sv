@@ -601,7 +601,10 @@ module bm_trk_write
           end
         end
 
+        // A region write still waiting for its turn on B when the fail state begins gets SLVERR
+        // too, although its data already reached memory
         SLOT_RESP: begin
+          if (fail && protected_kind) resp_d = AXI_RESP_SLVERR;
           if (b_take[s]) state_d = SLOT_FREE;
         end
 
@@ -630,7 +633,8 @@ module bm_trk_write
         flags_q[s] <= '0;
         resp_q[s]  <= AXI_RESP_OKAY;
         zero_q[s]  <= 1'b0;
-      end else if (slot_event || state_d != state_q[s] || flags_d != flags_q[s]) begin
+      end else if (slot_event || state_d != state_q[s] || flags_d != flags_q[s]
+          || resp_d != resp_q[s]) begin
         state_q[s] <= state_d;
         flags_q[s] <= flags_d;
         resp_q[s]  <= resp_d;
