@@ -60,6 +60,9 @@ class bm_tb_memory;
   int unsigned ready_percent = 100;
   int unsigned valid_percent = 100;
 
+  // AWREADY stays low while an engine write is offered, so that write-backs queue inside the block
+  bit hold_engine_aw;
+
   bm_tb_mem_read reads[$];
   bm_tb_mem_read r_cur;
   bm_tb_mem_write aw_q[$];
@@ -423,6 +426,7 @@ class bm_tb_memory;
     vif.arready = draw(ready_percent);
     vif.awready = draw(ready_percent);
     vif.wready  = draw(ready_percent);
+    if (hold_engine_aw && vif.awvalid && vif.awid[7]) vif.awready = 0;
 
     if (!(vif.rvalid && !r_fire)) begin
       vif.rvalid = 0;

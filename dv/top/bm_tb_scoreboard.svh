@@ -365,6 +365,7 @@ class bm_tb_scoreboard;
       void'(rd_q[id].pop_front());
       r_active = null;
       q.done_cycle = cycle;
+      q.resp = resp;
       reads_done++;
       if (resp != RESP_OKAY) error_responses++;
       note_latency(q, resp);

@@ -1340,6 +1340,9 @@ class bm_tb_tests;
   task tree_depth();
     line_t lines[$];
     line_t spread[$];
+    line_t upper[$];
+    line_t lower[$];
+    longint unsigned subtree;
     longint unsigned stride = cfg.pages() / 48;
     env.protect();
     $display("tree_depth: s %0d, depth %0d, %0d pages", cfg.region_log2, cfg.depth(), cfg.pages());
@@ -1364,6 +1367,20 @@ class bm_tb_tests;
     read_all(lines);
     env.wait_memory_quiet();
 
+    // Nodes on chip are not read again, and the top nodes serve every walk of their subtree. We
+    // read only lines of the last root subtree for a while, which we take to push the first
+    // subtree's path out of the cache, and then the lines of the first subtree, whose walks have
+    // to reach the top level again.
+    subtree = cfg.pages() / cfg.level_nodes(int'(cfg.depth()) - 1);
+    foreach (spread[i])
+      if (cfg.page_of(spread[i]) >= cfg.pages() - subtree) upper.push_back(spread[i]);
+    foreach (lines[i]) if (cfg.page_of(lines[i]) < subtree) lower.push_back(lines[i]);
+    read_all(upper, 32);
+    upper.shuffle();
+    read_all(upper, 32);
+    read_all(lower);
+    env.wait_memory_quiet();
+
     $display("tree_depth: engine reads per level%s", level_counts(env.mem.level_reads));
     $display("tree_depth: engine writes per level%s", level_counts(env.mem.level_writes));
     env.check(every_level(env.mem.level_reads), "walks on every level", level_counts(
@@ -1377,13 +1394,19 @@ class bm_tb_tests;
   endtask
 
   // Tamper with each level of the path of the last page, top level first, and repair it after
-  // each read. A failed check inserts nothing below the failing level, so the next read walks
-  // up to the level under test again.
+  // each read. A failed walk keeps none of the nodes it could not verify, so the next read walks
+  // up to the level under test again. The flushes push the path out of the cache before the
+  // first read, which we can only take for granted, so each read is judged by whether the walk
+  // fetched the changed node. A fetched node must fail its check, and a node left on chip must
+  // not change the result, although the test has then missed its aim.
   task tree_tamper();
     longint unsigned target = cfg.pages() - 1;
     line_t first = cfg.page_line(target, 0);
     line_t second = cfg.page_line(target, 9);
     bit [31:0] status;
+    bit fetched;
+    bit found;
+    bit [1:0] resp;
     env.protect();
 
     // Two versions of the path in memory, with written neighbours to splice from
@@ -1420,15 +1443,28 @@ class bm_tb_tests;
             env.mem.splice_node(level, target, target - (64'd1 << (3 * level)));
           end
         endcase
-        env.sb.must_fail[first] = 1;
+        env.sb.fail_possible = 1;
+        env.sb.keep_log = 1;
+        env.sb.accepted_log.delete();
         start = env.cycle;
         send(read_line(first, any_id()));
         env.wait_idle();
-        env.sb.must_fail.delete(first);
+        env.sb.fail_possible = 0;
+        env.sb.keep_log = 0;
         env.mem.poke(node, saved);
-        env.check(fills_since(node, start) > 0, "walk reached", $sformatf(
+        fetched = fills_since(node, start) > 0;
+        resp = read_response(first, found);
+        env.check(fetched, "walk reached", $sformatf(
                   "level %0d node %h fetched by the read", level, node));
-        expect_fault($sformatf("level %0d %s", level, how), 5, level);
+        if (fetched) begin
+          env.check(found && resp == RESP_SLVERR, $sformatf("level %0d %s read", level, how),
+                    $sformatf("resp %0d, expected SLVERR", resp));
+          expect_fault($sformatf("level %0d %s", level, how), 5, level);
+        end else begin
+          env.check(found && resp == RESP_OKAY, $sformatf("level %0d %s read", level, how),
+                    $sformatf("resp %0d with the node on chip, expected OKAY", resp));
+          check_no_fault($sformatf("level %0d %s on chip", level, how));
+        end
       end
 
     // Repaired path, no false tamper, still protected
@@ -1516,7 +1552,8 @@ class bm_tb_tests;
 
   // Review case R7: an update walk finds the parent of a dirty counter block corrupted in memory,
   // with FAIL_ON_TAMPER clear. Nothing but that walk reads the parent, so the fault must be
-  // type 6. A parent still on chip at the eviction is written back whole, so we corrupt it again.
+  // type 6. A parent still on chip at the eviction is trusted and written through, which repairs
+  // memory, so we corrupt it again and retry until the walk has to fetch it.
   task tree_r7();
     longint unsigned target = cfg.pages() - 1;
     line_t parent = cfg.path_line(1, target);
@@ -1525,21 +1562,27 @@ class bm_tb_tests;
     bit [31:0] info;
     bit [39:0] addr;
     int attempt;
+    bit fetched = 0;
     env.protect();
     send(write_line(cfg.page_line(target, 0), any_id()));
     env.wait_idle();
     flush_metadata(0);
 
     env.sb.fail_possible = 1;
-    for (attempt = 0; attempt < 6; attempt++) begin
+    for (attempt = 0; attempt < 8; attempt++) begin
+      longint start;
       send(write_line(cfg.page_line(target, 1 + attempt), any_id()));
       env.wait_idle();
       env.wait_memory_quiet();
       env.mem.flip(parent, 9'($urandom_range(511)));
+      start = env.cycle;
       flush_metadata(800 + 700 * attempt);
+      fetched = fills_since(parent, start) > 0;
       env.read_status(status);
-      if (status[1:0] == 2'd2) break;
+      if (fetched || status[1:0] == 2'd2) break;
     end
+    env.check(fetched, "parent fetched by the update walk", $sformatf(
+              "in attempt %0d of 8", attempt + 1));
     env.check(status[1:0] == 2'd2, "fail state", $sformatf(
               "STATUS %h after %0d attempts", status, attempt + 1));
     env.check(!status[2], "keys zeroized", $sformatf("STATUS %h", status));
@@ -1616,7 +1659,9 @@ class bm_tb_tests;
     flush_metadata(2000);
     read_all(region_lines[0:15]);
 
-    // Level 2 of the target corrupted, then the target and a burst of other traffic
+    // Level 2 of the target corrupted, then the target and a burst of other traffic. Only the
+    // update walk of the target's counter block touched its path, early in the flush, so we take
+    // the path to be off chip. The walk-reached check below shows whether it was.
     env.mem.flip(node, 9'($urandom_range(511)));
     env.sb.fail_possible = 1;
     env.sb.must_fail[first] = 1;
@@ -1713,7 +1758,8 @@ class bm_tb_tests;
   endtask
 
   // A stream of writes waits for a counter-block fill (walk = 0) or for the fill of the level-1
-  // node of its walk (walk = 1), and the memory answers that read with SLVERR
+  // node of its walk (walk = 1), and the memory answers that read with SLVERR. The flush is taken
+  // to push the level-1 node out of the cache, and the failing-fill check shows whether it did.
   task fill_error(bit walk);
     string name = walk ? "walk_fill_error" : "ctr_fill_error";
     longint unsigned page = walk ? cfg.pages() - 1 : cfg.pages() - 65;
@@ -1784,6 +1830,9 @@ class bm_tb_tests;
   endtask
 
   `include "bm_tb_tests_reenc.svh"
+  `include "bm_tb_tests_fail.svh"
+  `include "bm_tb_tests_tree.svh"
+  `include "bm_tb_tests_mode.svh"
 
   task run(string name);
     int unsigned log2;
@@ -1826,6 +1875,10 @@ class bm_tb_tests;
       "tree_walk_race": tree_walk_race();
       "tree_tamper_fail": tree_tamper_fail();
       "random_region": random_region();
+      "tree_cached_walk": tree_cached_walk();
+      "tree_cached_tamper": tree_cached_tamper();
+      "tree_write_through": tree_write_through();
+      "tree_random": tree_random();
       "ctr_fill_error": fill_error(0);
       "walk_fill_error": fill_error(1);
       "reenc_basic": reenc_basic();
@@ -1841,6 +1894,11 @@ class bm_tb_tests;
       "reenc_reset": reenc_reset();
       "reenc_major_wrap": reenc_major_wrap();
       "reenc_random": reenc_random();
+      "fail_during_reenc": fail_during_reenc();
+      "reenc_final_write_error": reenc_final_write_error();
+      "fail_withdraws_writebacks": fail_withdraws_writebacks();
+      "decrypted_counter": decrypted_counter();
+      "mode_change_traffic": mode_change_traffic();
       default: env.check(0, "test name", $sformatf("unknown test %s", name));
     endcase
     env.wait_idle();

@@ -30,10 +30,10 @@
 //   "reenc_major_wrap": reenc_major_wrap();
 //   "reenc_random": reenc_random();
 
-localparam bit [11:0] REG_FAULT_ADDR_LO = 12'h040;
-localparam bit [11:0] REG_FAULT_ADDR_HI = 12'h044;
 localparam bit [11:0] REG_VALIDATED_LO = 12'h058;
 localparam bit [11:0] REG_VALIDATED_HI = 12'h05C;
+localparam bit [11:0] REG_DECRYPTED_LO = 12'h050;
+localparam bit [11:0] REG_DECRYPTED_HI = 12'h054;
 localparam int unsigned FAULT_TAG_MISMATCH = 1;
 localparam int unsigned FAULT_VERIFY_MISMATCH = 5;
 localparam int unsigned FAULT_MAJOR_WRAP = 7;
@@ -136,6 +136,14 @@ task read_fault(output bit [31:0] info, output bit [39:0] addr);
   env.apb.read_ok(REG_FAULT_ADDR_HI, high);
   env.apb.read_ok(REG_FAULT_INFO, info);
   addr = {high[7:0], low};
+endtask
+
+task read_decrypted(output longint unsigned bytes);
+  bit [31:0] low;
+  bit [31:0] high;
+  env.apb.read_ok(REG_DECRYPTED_LO, low);
+  env.apb.read_ok(REG_DECRYPTED_HI, high);
+  bytes = {16'b0, high[15:0], low};
 endtask
 
 task read_validated(output longint unsigned bytes);
@@ -300,6 +308,8 @@ task reenc_basic();
   line_t hot_only[$];
   longint unsigned validated_before;
   longint unsigned validated_after;
+  longint unsigned decrypted_before;
+  longint unsigned decrypted_after;
   int unsigned seeds_before;
   int unsigned seeds_added;
   reenc_protect();
@@ -314,6 +324,7 @@ task reenc_basic();
   default_latency();
   note_page(page);
   read_validated(validated_before);
+  read_decrypted(decrypted_before);
   seeds_before = env.sb.seed_checks;
 
   // The next write overflows, the page moves to major 1 and the write takes minor 1
@@ -321,6 +332,7 @@ task reenc_basic();
   env.wait_idle();
   env.wait_memory_quiet();
   read_validated(validated_after);
+  read_decrypted(decrypted_after);
   check_rewrites("reenc_basic", page, 1, none);
   ones.push_back(hot_index);
   check_counters("reenc_basic", page, 48'd1, ones, none);
@@ -329,6 +341,11 @@ task reenc_basic();
             "%0d new seeds, 64 lines re-encrypted and one write", seeds_added));
   env.check(validated_after - validated_before == 64 * 5, "validated bytes", $sformatf(
             "%0d bytes for the 5 written lines", validated_after - validated_before));
+
+  // The sequencer's own decryptions serve no upstream read or merge
+  env.check(decrypted_after == decrypted_before, "decrypted bytes", $sformatf(
+            "%0d bytes for a full write and the re-encryption", decrypted_after - decrypted_before
+            ));
   read_page(page);
 
   // First writes after the re-encryption use minor 1, the hot line goes on to minor 2
