@@ -10,7 +10,7 @@ RTL_LISTS := $(if $(wildcard rtl/bm_top.f),rtl/bm_top.f,$(wildcard rtl/bm_*.f))
 LINT_WAIVERS := $(wildcard rtl/bm_lint_waivers.vlt)
 SYNTH_UNITS := bm_pad_engine bm_mac_engine
 
-.PHONY: all lint test elab synth-units synth formal mutants clean
+.PHONY: all lint test elab coverage synth-units synth formal mutants clean pnr gate
 
 all: lint test elab
 
@@ -88,5 +88,26 @@ formal:
 mutants:
 	@SIM_RUN=$(SIM_RUN) scripts/mutant_ci.sh
 
+coverage:
+	@scripts/coverage.sh
+
 clean:
 	rm -rf $(BUILD)
+
+# Layout, outside CI: every unit of the default build alone, from syn/config.mk and syn/bm.sdc
+PNR_UNITS := bm_ctrl bm_ctr_mgr bm_mem_port bm_reenc_seq bm_pad_share bm_mac_share \
+  bm_pad_engine bm_mac_engine bm_req_tracker bm_tree_engine bm_meta_cache
+
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(PNR_RUN) $$unit $(BUILD)/pnr/$$unit || status=1; \
+	  $(EQUIV_RUN) $$unit $(BUILD)/pnr/$$unit || status=1; \
+	done; \
+	python3 syn/pnr_check.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || status=1; \
+	exit $$status
+
+# Synthesized default build in the simulator, outside CI
+gate:
+	$(GATE_RUN) $(BUILD)/gate smoke 1

@@ -319,3 +319,77 @@ requirements and the documents alone.
      - low
      - The specification states the limit for every count.
      - specification
+
+Review of tree-node caching
+---------------------------
+
+Tree nodes are kept in the metadata cache as clean lines, and every update
+walk writes its whole path to memory (write-through), where the plan kept
+dirty nodes on chip (write-back) with pinned and frozen nodes. A reviewer
+who had only the requirements, the plan and the changed specification worked
+cases through the change. With no dirty node on chip, memory always holds
+the newest version of every node once an update walk has finished, so no pin
+and no freeze are needed, and a node copy that the cache drops between a
+walk's read and its patch loses nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - An update walk has written its last node and has its B, but its patch
+       of an on-chip ancestor still waits on the cache request port. A verify
+       walk starts, probes that ancestor first and checks a node that memory
+       already holds in its new version against the old entry, a false
+       tamper. A slot reused while answers to its previous walk are still
+       coming would also take them as its own.
+     - medium
+     - A walk ends, and its slot is free, only when every node write has its
+       B and every cache request it sent has its answer. The tree engine's
+       checker asserts that no walk starts while answers are owed.
+     - ``tree_write_through``, tree engine testbench
+   * - N2
+     - An insert took only the way that the replacement rule picks. Under
+       write traffic that way usually holds a dirty MAC line, so verified
+       nodes were dropped although the set had a clean way.
+     - low
+     - Not changed. Letting an insert take any clean way pushed hot counter
+       blocks out and doubled the update walks of ``r12``, so an insert takes
+       a free way, or else the pseudo-LRU way only if it is clean. The
+       specification now states exactly this rule.
+     - metadata cache testbench, ``tree_cached_walk``, ``meta_back_to_back_miss``
+   * - N3
+     - The specification said that a changed memory copy of an on-chip node
+       is found once the node has left the cache. An update walk through the
+       node overwrites the change first, and an update walk that reads it
+       reports type 6 and fails, not type 5.
+     - low
+     - The specification gives both outcomes.
+     - ``tree_cached_tamper``
+   * - N4
+     - Write-through writes ``D - 1`` nodes for every dirty counter block
+       that leaves the cache, where write-back writes none while the parent
+       stays on chip, and an update walk still takes about 250 to 330
+       cycles with every ancestor on chip.
+     - low
+     - Accepted. The targets are measured on footprints whose counter blocks
+       stay in the cache, and uniform random writes over a large region
+       remain bounded by update walks, as listed in the README.
+     - ``random_region`` (reported)
+   * - N5
+     - Node entries are 63-bit tags of content, address and level with no
+       version. An attacker who records many versions of a node can replay
+       one whose tag equals a later entry of its parent, with a chance of
+       about q/2^63 per fetch for q recorded versions. Write-through
+       publishes a new version of every ancestor at every update walk, so q
+       grows faster than under write-back.
+     - medium
+     - Not fixed. It is a property of the plan's tag format, and a version
+       counter in the node tag would change the memory format. Listed as a
+       known issue.
+     - known issue

@@ -300,6 +300,40 @@ Protection starts from an empty region with no initialization sweep:
   a line uses minor 1.
 * Every root entry is zero when protection is enabled.
 
+Tree nodes on chip
+------------------
+
+The metadata cache keeps tree nodes beside counter blocks and MAC lines. A
+node on chip has been verified, so it is trusted, and its memory copy is not
+read again while it stays. The root counts as on chip. An update walk writes
+every node on its path, so a change to the memory copy of an on-chip node is
+overwritten if an update walk passes through the node first. Otherwise the
+first walk that reads the node after it has left the cache reports it, a
+verify walk with fault type 5 and an update walk with fault type 6 and the
+fail state.
+
+Verify walk
+  A counter-block fill reads the counter block and the ancestors below the
+  lowest ancestor on chip, and checks each of them against its parent's
+  entry. Nodes whose parent entry is zero are not read (see above). Every
+  node that the walk read and verified is kept on chip if its set has an
+  invalid way, or else if the way that the replacement order would give up
+  next holds a clean line that no miss register and no other insertion
+  holds. Otherwise it is dropped, and a dirty line is never evicted for it. So in a session whose cache has room, a second
+  counter block under the same level-1 node reads only the counter block.
+
+Update walk
+  A dirty counter block that leaves the cache has its new tag written into
+  its level-1 node, and every ancestor up to the root is updated in turn.
+  Ancestors that are not on chip are read and verified first. Every updated
+  node on levels 1 to ``D - 1`` is written to memory, and a copy that is on
+  chip is updated in place, so nodes on chip are never dirty and leave the
+  cache without a write-back. The written nodes may be kept on chip under the
+  rule of a verify walk.
+
+Dropping cached nodes is never visible in data or responses. It only changes
+which node reads reach the downstream port.
+
 Modes
 -----
 
@@ -332,9 +366,12 @@ accepted until every accepted request has its response and every downstream
 transaction the block issued itself has its response. The metadata cache, the
 eviction buffer, the miss registers and the walk state are then invalidated
 without write-back, the keys and everything derived from them are zeroized
-(STATUS.KEYS_READY clears), and bypass traffic is accepted again. Dirty
-metadata is dropped on purpose, because the next protected session starts
-from an empty region under new keys anyway.
+(STATUS.KEYS_READY clears), and bypass traffic is accepted again. While this
+drain lasts, STATUS.CHANGING reads 1 and STATUS.MODE still reads protected.
+STATUS.MODE reads bypass, STATUS.CHANGING clears and EVENTS.MODE_DONE is set
+together when the flush is done. Dirty metadata is dropped on purpose,
+because the next protected session starts from an empty region under new
+keys anyway.
 
 Fail state. ``fail_i`` takes effect three cycles after it is first sampled
 high, and every fault of type 4, 6 or 7, as well as a tamper fault (type 1 or
@@ -445,7 +482,10 @@ reads the low word first. DECRYPTED adds 64 for every line that was read from
 memory, passed its tag check and was decrypted for an upstream read or a
 partial-write merge. VALIDATED adds 64 for every data line whose tag was
 compared, whether or not it matched, including the comparisons of page
-re-encryption. Both count only in protected mode outside the fail state,
+re-encryption. A line never written (major and minor zero) is neither read
+nor compared, so it adds to neither counter. A data read that memory answers
+with an error is compared but not decrypted, so it adds to VALIDATED only.
+Both count only in protected mode outside the fail state,
 clear at reset and wrap at 2^48. Their six low bits always read 0. Reading
 the high word without a low read returns the last captured value.
 
@@ -490,7 +530,9 @@ Same page under re-encryption
   the requests that had already read or incremented the counter block to
   complete, under the same rule as a younger write above (downstream response,
   counter and stored tag). It then re-encrypts every line of the page under
-  (major + 1, minor 0), writes the new counter block and releases the page.
+  (major + 1, minor 0), writes the new counter block into the metadata cache
+  and releases the page. The block reaches memory later, when the cache
+  evicts it, like any dirty counter block.
   Held requests then read the counter again, so the overflowing write uses
   minor 1. A line that fails its tag check or gets a read error during
   re-encryption is left unchanged in memory, ciphertext and tag, and the fault
