@@ -30,8 +30,9 @@ First review
      - high
      - A node whose write-back has been issued is frozen. A walk that needs
        it waits for its B and then fetches it as an off-chip node.
-     - protocol model (rule 17); cannot arise as built, because tree nodes
-       are not cached; ``tree_r1``
+     - protocol model (rule 17); cannot arise as built, because nodes on
+       chip are never dirty and an update walk writes its whole path before
+       another walk starts (see the review of tree-node caching); ``tree_r1``
    * - R2
      - Eight dirty counter blocks fill the eviction buffer, and the oldest
        update walk needs an eviction entry to write its parent back. Nothing
@@ -163,8 +164,9 @@ Second review
      - The first cached ancestor is pinned from the probe until its entry is
        updated, and the walk's eviction entry cannot be taken back.
      - protocol model (rules 15, 16); the entry lock is built and covered by
-       ``tree_r2`` and ``tree_walk_race``; no ancestor is cached, so there is
-       nothing to pin as built
+       ``tree_r2`` and ``tree_walk_race``; nothing is pinned as built,
+       because the walk writes every ancestor to memory and a dropped copy
+       loses nothing
    * - 6
      - The engine alone is reset while the memory controller holds half a
        write burst and an R burst, which then land on new transactions.
@@ -273,8 +275,7 @@ requirements and the documents alone.
        finishes with data made before the zeroization. The MAC share clears
        its source queue whenever the engine has no key.
      - sequencer unit testbench (zeroize in a W burst, reset mid-page);
-       ``reenc_reset``, ``reenc_major_wrap``; fail during a re-encryption
-       not tested at the top level
+       ``reenc_reset``, ``reenc_major_wrap``, ``fail_during_reenc``
    * - T4
      - A lookup waits for the B of a locked eviction entry whose update walk
        then fails, and the entry is dropped without a write.
@@ -288,17 +289,17 @@ requirements and the documents alone.
        of ``D`` reads, two walk slots and update walks that run alone, reads
        top out near 5.5% and writes near 1% of the port.
      - medium
-     - Partly. The engine now has four walk slots (1.7% of the port in
-       ``random_region``). Caching tree nodes, so that walks end at the
-       first cached ancestor and update walks in a cached parent, is the
-       fix and is not built.
+     - Partly. The engine has four walk slots, and verify walks end at the
+       lowest node on chip. Update walks still run alone and write their
+       whole path (row N4), so ``random_region`` reaches 1.5% of the port.
      - ``random_region`` (reported); known issue
    * - T6
      - Sequential reads over fresh pages also read ``D - 1`` nodes per
        page, so the ceiling falls to 83% at depth 5 and 80% at depth 8.
      - medium
-     - Not fixed, for the reason of T5. The ``throughput`` test runs at
-       depth 5 only.
+     - Partly. Verify walks now stop at the lowest node on chip, so a
+       stream reads one level-1 node for every eight pages once the levels
+       above are cached. The ``throughput`` test runs at depth 5 only.
      - known issue
    * - T7
      - The specification said that held requests get SLVERR from a failed
