@@ -149,9 +149,10 @@ burst only once that one has finished. The write side does the same for B.
 Metadata cache
 --------------
 
-``bm_meta_cache`` holds counter blocks and MAC lines, 4-way, with 64-byte
-lines stored as four 128-bit rows in one RAM per way. Tags, valid and dirty
-bits sit in flops. A request goes through a short client queue, an
+``bm_meta_cache`` holds counter blocks, MAC lines and tree nodes, 4-way,
+with 64-byte lines stored as four 128-bit rows in one RAM per way. The tags
+of a set sit in one row of a 1R1W RAM, and the valid, dirty, owner, class and
+pseudo-LRU bits in flops. A request goes through a short client queue, an
 arbitration stage and a decision stage that checks the tags, the eight miss
 registers and the eight-entry eviction buffer and updates all of them in the
 same cycle, so the next request always sees current tables. That choice
@@ -192,12 +193,28 @@ memory round trips, while a MAC line costs one plain write and one fill. With
 plain pseudo-LRU the sequential throughput test reached 43% of the port, and
 with this rule it reaches 88.5%.
 
-The tag table (tags and classes of every way, 7,680 bits in the default build
-and 28,672 at 64 KiB) is the only register array over 4,096 bits. It is read
-and written by the decision stage, but the set of the next decision is known
-one cycle ahead, so it could sit in a 1R1W RAM read when the decision stage
-loads, with the row of a same-set commit forwarded. That move is not made
-yet.
+The tag RAM is read when a client request loads the decision stage, because
+the set of the next decision is known one cycle ahead. If the decision in
+progress writes the tags of that same set in the load cycle, the written way
+is forwarded over the RAM row. Replays and installs do not read it, because
+they act on the way their miss register already holds. The flush has to
+clear every line in one cycle, so the valid bits stay in flops, and so do
+the small per-set arrays next to them (at 64 KiB the largest is the class
+array with 2,048 bits). The tags are 7,168 bits at 16 KiB (two
+fakeregfile_64x64) and 26,624 bits at 64 KiB.
+
+Tree nodes are kept clean. The tree engine is the cache's third client and
+uses three operations of its own that never take a miss register, never wait
+and always answer, with a miss flag when they had no effect. A probe reads one
+row of a node if the node is on chip. An insert writes a verified node into a
+free way, or else the pseudo-LRU way if it holds a clean line, one row per
+request. Letting it take any clean way pushed hot counter blocks out of the
+cache and doubled the update walks of the ``r12`` traffic. The way stays
+invalid and reserved until the fourth row is in, so a probe never sees half a
+node, and a dirty line is never evicted for a node, so the insert is dropped
+instead. A patch rewrites one entry of a node on chip without setting its
+dirty bit, because the tree engine writes the same node to memory in the same
+walk.
 
 The counter manager prefetches ahead of sequential streams. A request whose
 MAC line follows the previous request's is a stream step, and each step
@@ -371,44 +388,58 @@ wait for their reads, answer their miss registers with errors and report
 nothing. The root is cleared by the flush at the end of a mode change and by
 zeroization, so it is zero whenever protection starts.
 
-As built, tree nodes are never kept in the metadata cache. Every verify walk
-goes to the root (``D - 1`` node reads besides the counter block) and every
-update walk rewrites the whole path. The probe for the first cached ancestor,
-the insertion of verified nodes, the pin of that ancestor and the freeze of
-nodes under write-back are therefore not built, and the cases they guard
-against (a node changed after its write-back has left) cannot arise. The cost
-is a walk of ``D`` reads and hashes for every counter-block miss and every
-dirty counter-block eviction, which the victim rule above keeps rare for
-streams.
+Tree nodes are kept in the metadata cache as clean lines, next to counter
+blocks and MAC lines. A verify walk reads its counter block at once and
+meanwhile probes the cache, lowest level first, for the word of each ancestor
+that holds its child's entry. The first probe that hits gives a trusted
+entry, so the walk reads only the levels below that ancestor and checks them
+top down from it, or from the root when no ancestor is on chip. After a
+successful check the walk fills the miss register and then inserts every node
+it read and verified, four words back to back, leaving out nodes below a zero
+entry. At depth 5 a counter-block miss whose level-1 node is on chip thus
+reads one line instead of five.
+
+An update walk copies all four words of each ancestor on chip and reads and
+checks the others, and a level that loses a word between two probes is read
+from memory instead. It then writes every level to memory as before, patches
+the new entry into each copy on chip and inserts the levels it read. Nodes on
+chip are therefore never dirty and leave the cache without a write-back. This
+write-through differs from the plan, which kept dirty nodes on chip and
+needed a pinned ancestor for every update walk and a freeze of nodes under
+write-back (R1). With write-through, memory holds the newest version of every
+node whenever no update walk runs, and a copy that the cache drops between a
+walk's probe and its patch loses nothing, so neither rule is needed. The
+price is ``D - 1`` node writes for every dirty counter block that leaves the
+cache.
+
+A walk is finished only when the cache has answered all its requests, and
+update walks still run alone, so no insert or patch is in flight when an
+update walk starts. Node answers return in request order, and an 8-entry
+queue routes each one to its walk slot. A verify walk that has waited 1,023
+cycles goes ahead of urgent update walks, because back-to-back update walks
+against slow node writes otherwise starved it.
 
 Walks limit random traffic over a large region. In the ``random_region``
 test (4,000 full-line reads and writes at random over 64 MiB, 16 KiB cache)
 nearly every request misses its counter block, and each dirty block that is
-evicted costs an update walk of about 480 cycles, during which nothing else
-walks. The test reaches 1.5% of the port with two walk slots, 1.7% with four
-and 1.8% with eight. We chose four, because eight nearly double the engine
-for 4% more throughput.
+evicted costs an update walk of about 390 cycles (41 probing, 139 reading,
+88 hashing and writing, 107 waiting for the last B), during which nothing
+else walks. The test reaches 1.5% of the port with node caching, against
+1.7% without it, because an update walk cannot start its node reads before
+every probe is answered and the cached nodes save little when nearly every
+level-1 node is new. Four walk slots were kept. Without node caching the
+test gave 1.5%, 1.7% and 1.8% with two, four and eight slots, at 16,181,
+29,866 and 56,614 cells for the engine.
 
-=====  ======  =========  ==========================
-Slots  Cells   Registers  ``random_region`` cycles
-=====  ======  =========  ==========================
-2      16,181  3,894      1,069,224
-4      29,866  7,089      928,282
-8      56,614  13,458     890,641
-=====  ======  =========  ==========================
-
-The cell counts are synthesis estimates of the engine alone. The bound is the
-serialized update walk, which only caching tree nodes can lift, because every
-update walk reads and rewrites the shared top of the tree.
-
-A read whose counter block misses waits for the whole verify walk: all node
-reads go out together, but the walk answers only when the slowest node has
-arrived, been hashed and checked, one level a cycle from the top. Against the
-80 to 140 cycle memory model, the reads of the ``r12`` test that fetch
-metadata add 235 cycles at the 99th percentile (p50 6), well above the 75
-cycles that a plain counter-block fill would cost. The walk itself is the
-wait that remains. Caching tree nodes would shorten it, because most walks
-would then stop one level up.
+A read whose counter block misses waits for its verify walk, which answers
+only when its slowest node has arrived, been hashed and checked. With nodes on
+chip most walks read the counter block and one level-1 node side by side, so
+against the 80 to 140 cycle memory model the reads of the ``r12`` test that
+fetch metadata add 156 cycles at the 99th percentile (p50 6), down from 235
+before nodes were cached. The remaining wait above a plain fill comes from
+the probes before the node reads (about 10 cycles), the chained node checks,
+and update walks, which run alone and hold off new verify walks for about
+390 cycles each.
 
 Re-encryption sequencer
 -----------------------
