@@ -11,6 +11,15 @@ ELAB_RUN := $(TOOLS_DIR)/elab.sh
 # Synthesis of one unit at the slow corner: tools/synth.sh TOP FILE_LIST OUT_DIR
 SYNTH_RUN := $(TOOLS_DIR)/synth.sh
 
+# Synthesis and layout of one unit: tools/pnr.sh UNIT OUT_DIR [PARAM=VALUE..]
+PNR_RUN := $(TOOLS_DIR)/pnr.sh
+
+# Routed netlist against the RTL: tools/eqcheck.sh UNIT UNIT_DIR [PARAM=VALUE..]
+EQUIV_RUN := $(TOOLS_DIR)/eqcheck.sh
+
+# Synthesized default build in the simulator: tools/gate.sh OUT_DIR [TEST] [SEED]
+GATE_RUN := $(TOOLS_DIR)/gate.sh
+
 SIM_VERSION = poppy --version
 SYNTH_VERSION = gatesyn --version
 
