@@ -6,14 +6,25 @@ set input_delay_min 50
 set output_delay_max [expr {0.25 * $clock_period}]
 set output_delay_min 0
 
+# About the middle of the clock trees' insertion delay, which runs from some 50 ps (fast corner,
+# ungated registers) to 250 ps (slow corner, behind a clock gate)
+set tree_latency 150
+
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
+
+# The registers on the other side of a port sit behind the same clock tree. Port delays are
+# therefore taken against a virtual clock with the tree's latency as its source latency, because
+# against the bare clock a unit laid out alone sees its inputs launched before its own tree and
+# fills every input with hold buffers.
+create_clock -name clk_io -period $clock_period
+set_clock_latency -source $tree_latency [get_clocks clk_io]
 
 # Port delays
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk_i -max $input_delay_max $data_inputs
-set_input_delay -clock clk_i -min $input_delay_min $data_inputs
-set_output_delay -clock clk_i -max $output_delay_max [all_outputs]
-set_output_delay -clock clk_i -min $output_delay_min [all_outputs]
+set_input_delay -clock clk_io -max $input_delay_max $data_inputs
+set_input_delay -clock clk_io -min $input_delay_min $data_inputs
+set_output_delay -clock clk_io -max $output_delay_max [all_outputs]
+set_output_delay -clock clk_io -min $output_delay_min [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]

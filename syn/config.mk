@@ -22,7 +22,21 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold repair aims 20 ps above zero, because it works on estimated wires and the final
+# extraction moved some paths by a few picoseconds
+export HOLD_SLACK_MARGIN = 20
+
 export CORE_UTILIZATION = 40
+
+# The pad and MAC shares are a few hundred cells behind some 300 and 1,700 ports, so their die
+# is sized for the pins
+ifneq ($(filter bm_pad_share bm_mac_share,$(DESIGN_NAME)),)
+export CORE_UTILIZATION = 4
+endif
 export PLACE_DENSITY = 0.60
-export MACRO_PLACE_HALO = 2 2
+# Room for the routes in front of the macros' pin edges
+export MACRO_PLACE_HALO = 6 6
 export GDS_ALLOW_EMPTY = fake.*
+
+# Slack per corner, routed nets and size for the report check
+export POST_FINAL_REPORT_TCL = $(BM_ROOT)/syn/pnr_corners.tcl

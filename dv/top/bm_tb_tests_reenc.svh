@@ -223,21 +223,30 @@ endfunction
 // way. Only the major-wrap preload needs these RAM models, so we reach them by path from
 // inside the package and accept the simulator's warning about it.
 function bit [127:0] cache_row(int way, int row);
+`ifdef BM_GATE_LEVEL
+  $fatal(1, "cache_row: no cache RAM model in a gate-level run");
+  return '0;
+`else
   case (way)
     0: return tb_top.u_dut.u_meta_cache.u_lookup.g_ram[0].u_data.g_flops.memory_q[row];
     1: return tb_top.u_dut.u_meta_cache.u_lookup.g_ram[1].u_data.g_flops.memory_q[row];
     2: return tb_top.u_dut.u_meta_cache.u_lookup.g_ram[2].u_data.g_flops.memory_q[row];
     default: return tb_top.u_dut.u_meta_cache.u_lookup.g_ram[3].u_data.g_flops.memory_q[row];
   endcase
+`endif
 endfunction
 
 function void set_cache_row(int way, int row, bit [127:0] data);
+`ifdef BM_GATE_LEVEL
+  $fatal(1, "set_cache_row: no cache RAM model in a gate-level run");
+`else
   case (way)
     0: tb_top.u_dut.u_meta_cache.u_lookup.g_ram[0].u_data.g_flops.memory_q[row] = data;
     1: tb_top.u_dut.u_meta_cache.u_lookup.g_ram[1].u_data.g_flops.memory_q[row] = data;
     2: tb_top.u_dut.u_meta_cache.u_lookup.g_ram[2].u_data.g_flops.memory_q[row] = data;
     default: tb_top.u_dut.u_meta_cache.u_lookup.g_ram[3].u_data.g_flops.memory_q[row] = data;
   endcase
+`endif
 endfunction
 
 // Row of beat b of a cached line, with the beat in the low or in the high row bits
@@ -248,7 +257,11 @@ endfunction
 // Finds the page's counter block in the cache from the counters the seed checker knows and
 // writes a new major and one new minor into it
 function bit preload_counter(int page, int index, bit [47:0] major, bit [6:0] minor);
+`ifdef BM_GATE_LEVEL
+  int rows = 0;
+`else
   int rows = $size(tb_top.u_dut.u_meta_cache.u_lookup.g_ram[0].u_data.g_flops.memory_q);
+`endif
   int sets = rows / 4;
   int found = 0;
   int found_way;
