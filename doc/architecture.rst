@@ -496,3 +496,10 @@ wrapper keeps an array of up to 4,096 bits in flops and maps a larger one in
 synthesis to ASAP7 fakeram (one port) or fakeregfile (one read, one write)
 macros, choosing the tiling with the least area. Only the addressed bank is
 enabled. The behavioural models of the macros in ``dv/macros`` are our own.
+
+No register array over 4,096 bits is kept in flops in the default build. The
+largest left in flops, counted in the synthesized netlist, are the eviction
+buffer's line store (4,096 bits, a ``bm_ram_1r1w`` at the wrapper's limit),
+the MAC check's per-slot hash sums (3,328), the cache's replay queue (2,832),
+the read trackers' request table (2,464) and the tree engine's entry and tag
+stores (2,048 and 2,016).
