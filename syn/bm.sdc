@@ -19,6 +19,11 @@ create_clock -name clk_i -period $clock_period [get_ports clk_i]
 create_clock -name clk_io -period $clock_period
 set_clock_latency -source $tree_latency [get_clocks clk_io]
 
+# Until the tree is built, the unit's own registers get the same latency as an ideal network
+# latency, so synthesis does not charge port paths with a tree that only one side has. Once the
+# clock is propagated after tree synthesis, the real insertion delay replaces it.
+set_clock_latency $tree_latency [get_clocks clk_i]
+
 # Port delays
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock clk_io -max $input_delay_max $data_inputs
