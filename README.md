@@ -102,7 +102,7 @@ from 80 to 140 cycles (110 on average).
 | sequential reads, share of the upstream peak | at least 80% | 89.4% | `make test` (`throughput`) |
 | enables outside control after 16 idle cycles | none | none of the 25 watched enables (the clock gates of the nine units outside control and every RAM enable), after protected traffic, after a re-encryption and in bypass | `make test` (`idle`) |
 | AES stage-enable duty at 25% random load | at most 35% | 24.7% | `make test` (`aes_duty`) |
-| 360 MHz at the ASAP7 slow corner | no negative slack | met by nine of the eleven units laid out alone, missed by the request tracker (see Layout) | `make pnr` |
+| 360 MHz at the ASAP7 slow corner | no negative slack | met by ten of the eleven units laid out alone, missed by the request tracker by 207 ps (see Layout) | `make pnr` |
 
 Reported figures without a target:
 
@@ -197,7 +197,9 @@ for the pins and their utilisation is low. The figures are from the layout
 of each unit as the code stood when it was laid out. The cache and the tree
 engine changed slightly afterwards (the node insert rule), and the tracker's
 fail-state response, so those three were not laid out again at the final
-code.
+code. The ideal clock latency that `syn/bm.sdc` now gives the registers
+before the clock tree is built was added after these runs, and it does not
+apply once the clock is propagated.
 
 `make gate` synthesizes the default build and runs the `smoke` test on the
 netlist with the kit's cell models, from an unknown start. It passes if the
