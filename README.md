@@ -8,6 +8,9 @@ encrypted with AES-128 in counter mode under a split counter (a 48-bit major
 per 4 KiB page, a 7-bit minor per line) and carries a 64-bit GMAC tag. The
 design is hand-written SystemVerilog for one 360 MHz clock on ASAP7.
 
+This is release 1.0. Every feature of the specification is built, and the
+targets, the layout figures and what was missed or not run are listed below.
+
 ```
             APB4      key port   fail_i        irq_o
               |          |          |            ^
