@@ -203,18 +203,18 @@ the small per-set arrays next to them (at 64 KiB the largest is the class
 array with 2,048 bits). The tags are 7,168 bits at 16 KiB (two
 fakeregfile_64x64) and 26,624 bits at 64 KiB.
 
-Tree nodes are kept clean. The tree engine is the cache's third client and
-uses three operations of its own that never take a miss register, never wait
-and always answer, with a miss flag when they had no effect. A probe reads one
-row of a node if the node is on chip. An insert writes a verified node into a
-free way, or else the pseudo-LRU way if it holds a clean line, one row per
-request. Letting it take any clean way pushed hot counter blocks out of the
-cache and doubled the update walks of the ``r12`` traffic. The way stays
-invalid and reserved until the fourth row is in, so a probe never sees half a
-node, and a dirty line is never evicted for a node, so the insert is dropped
-instead. A patch rewrites one entry of a node on chip without setting its
-dirty bit, because the tree engine writes the same node to memory in the same
-walk.
+Tree nodes are cached write-back like the other metadata. The tree engine is
+the cache's third client and uses operations of its own that never take a
+miss register, never wait and always answer, with a miss flag when they had
+no effect. A probe reads one row of a node if the node is on chip, and says
+whether the line is outstanding in the eviction buffer. A pinning probe also
+pins the way it hit for its walk slot, in one of four pin registers. An
+insert writes a node into a free way, or else the pseudo-LRU way if it holds a
+clean line that is not pinned, one row per request. The way stays invalid and
+reserved until the fourth row is in, so a probe never sees half a node. A
+patch rewrites one entry of a pinned node, sets its dirty bit and releases the
+pin, and an unpin releases a pin without a change. The victim choice of a miss
+passes over pinned ways, and a miss whose set has every way pinned waits.
 
 The counter manager prefetches ahead of sequential streams. A request whose
 MAC line follows the previous request's is a stream step, and each step
@@ -354,92 +354,88 @@ beat, and a 16-entry table sends its beats to the right buffer. This also
 caps the engine at 16 node reads in flight, which is three verify walks at
 depth 5.
 
-A verify walk reads the counter block and every node above it up to the root,
-all at once. Each node is hashed on the MAC engine's generation port (kind
+A verify walk reads the counter block and every ancestor below the lowest
+one on chip, all at once. Each node is hashed on the MAC engine's generation port (kind
 node, with its line address and level) as soon as its four beats are in, and
 the entry that the node holds for the walk's child is picked out on the way
 in. Once every tag is back, the walk checks from the top down, one level a
-cycle: the top node against its root entry, and each node below against the
-entry its parent holds for it. A zero entry means the child was never
+cycle: the highest node it read against the entry of the lowest ancestor on
+chip (or the root), and each node below against the entry its parent holds
+for it. A zero entry means the child was never
 written, so the child and everything below it read as zero whatever memory
 holds. The counter block is then sent to the miss register, as zeros if its
 entry was zero. A mismatch answers every request waiting on the fill with an
 error and reports fault type 5 with the level and the node's address, and a
 read error does the same with type 3.
 
-An update walk starts from a dirty counter block that the eviction buffer
-streams over. It reads and checks the ancestors like a verify walk, then goes
-back up: it hashes the block, puts the new entry into the level-1 node,
-hashes that node and writes it back, and so on to the top, where the last tag
-goes into the root. The nodes are written from the walk's own buffers, so an
-update walk never needs an eviction entry. A mismatch or read error in an
-update walk is fault type 6 and a failed node write-back type 4, both fatal,
-because the dirty block can then be neither written nor dropped without
-reusing a seed.
+An update walk starts from a dirty counter block or dirty node that the
+eviction buffer streams over. It hashes that line and puts the new entry into
+its parent. If the parent is on chip, that is a single patch. Otherwise the
+walk reads and checks the ancestors up to the lowest one on chip like a verify
+walk, rebuilds each with the new entry of the level below, hashes it, writes it
+to memory from its own buffer and finally patches the lowest ancestor on chip,
+or the root. The patched node becomes dirty, so a later eviction of it starts
+a walk from its own level. A mismatch or read error in an update walk is fault
+type 6 and a failed node write type 4, both fatal, because the dirty line can
+then be neither written nor dropped without reusing a seed. The nodes are
+written from the walk's own buffers, so an update walk never needs an
+eviction entry (R2).
 
-An update walk runs alone in slot 0. It waits until every slot is free, and
-no verify walk starts until its last node write has its B, so no walk ever
-reads a node while it is being changed or written. Its node writes use the
-level as their write index. Verify walks go first unless the eviction buffer
-is more than half full.
+Walks run side by side in all four slots, verify and update alike. The rules
+that keep them apart are the following.
+
+Claims
+  A walk claims every node it will read or rebuild, that is every ancestor
+  below its lowest ancestor on chip, all at once and only if none of them is
+  claimed by another slot. A walk that cannot claim holds nothing and tries
+  again, so claims never wait on each other in a cycle. A walk keeps its
+  claims until its inserts are answered and its node writes have their Bs.
+
+Start
+  A walk probes its path upward from its parent until the first node on chip
+  (or the root), and claims the nodes below it. Once the claims are granted,
+  it probes the same levels again and takes entries only from this second
+  probe. If the lowest ancestor on chip is not the same, it releases its claims
+  and starts over. Between the two probes another walk may have inserted or
+  patched a node on the path, and a walk that mixed the two probes would check
+  against an old entry (false tamper) or rebuild a node from zero over a newer
+  one (T1).
+
+Pins
+  The second probe of an update walk pins the way that holds its lowest
+  ancestor on chip, until the patch of that ancestor is answered. No victim
+  choice and no insert takes a pinned way. There is no fallback in which a
+  patch that misses goes on upward, because the node's newest version could
+  then exist twice (T3).
+
+Outstanding lines
+  A counter block or node is outstanding from the moment it enters the
+  eviction buffer until its write's B. A walk never reads or rebuilds an
+  outstanding line. A walk whose probe meets one takes no slot, claim or pin,
+  waits outside the slots until an eviction entry frees, and then probes
+  again. Among eviction entries waiting for their walks, the one highest in
+  the tree starts first, so a dirty node in the buffer never waits for its
+  own dirty child's walk (T2). A walk's own node writes are covered by its
+  claims.
+
+Inserts
+  A verify walk inserts the nodes it verified, and an update walk the nodes it
+  rebuilt, clean, in a free way or a clean pseudo-LRU way that is not pinned.
+  Both hold their claims until the inserts are answered, so nobody else can
+  insert or rebuild the same node meanwhile.
+
+Node writes
+  Node writes take one of eight write IDs from a pool, and a routing table
+  sends each B back to its slot. A walk ends only on its own Bs (T4). The pool
+  also bounds the node writes that can still reach memory after the fail state
+  begins.
 
 Zeroization, or the fail state, aborts the running walks: they stop hashing,
-wait for their reads, answer their miss registers with errors and report
-nothing. The root is cleared by the flush at the end of a mode change and by
-zeroization, so it is zero whenever protection starts.
-
-Tree nodes are kept in the metadata cache as clean lines, next to counter
-blocks and MAC lines. A verify walk reads its counter block at once and
-meanwhile probes the cache, lowest level first, for the word of each ancestor
-that holds its child's entry. The first probe that hits gives a trusted
-entry, so the walk reads only the levels below that ancestor and checks them
-top down from it, or from the root when no ancestor is on chip. After a
-successful check the walk fills the miss register and then inserts every node
-it read and verified, four words back to back, leaving out nodes below a zero
-entry. At depth 5 a counter-block miss whose level-1 node is on chip thus
-reads one line instead of five.
-
-An update walk copies all four words of each ancestor on chip and reads and
-checks the others, and a level that loses a word between two probes is read
-from memory instead. It then writes every level to memory as before, patches
-the new entry into each copy on chip and inserts the levels it read. Nodes on
-chip are therefore never dirty and leave the cache without a write-back. This
-write-through differs from the plan, which kept dirty nodes on chip and
-needed a pinned ancestor for every update walk and a freeze of nodes under
-write-back (R1). With write-through, memory holds the newest version of every
-node whenever no update walk runs, and a copy that the cache drops between a
-walk's probe and its patch loses nothing, so neither rule is needed. The
-price is ``D - 1`` node writes for every dirty counter block that leaves the
-cache.
-
-A walk is finished only when the cache has answered all its requests, and
-update walks still run alone, so no insert or patch is in flight when an
-update walk starts. Node answers return in request order, and an 8-entry
-queue routes each one to its walk slot. A verify walk that has waited 1,023
-cycles goes ahead of urgent update walks, because back-to-back update walks
-against slow node writes otherwise starved it.
-
-Walks limit random traffic over a large region. In the ``random_region``
-test (4,000 full-line reads and writes at random over 64 MiB, 16 KiB cache)
-nearly every request misses its counter block, and each dirty block that is
-evicted costs an update walk of about 390 cycles (41 probing, 139 reading,
-88 hashing and writing, 107 waiting for the last B), during which nothing
-else walks. The test reaches 1.5% of the port with node caching, against
-1.7% without it, because an update walk cannot start its node reads before
-every probe is answered and the cached nodes save little when nearly every
-level-1 node is new. Four walk slots were kept. Without node caching the
-test gave 1.5%, 1.7% and 1.8% with two, four and eight slots, at 16,181,
-29,866 and 56,614 cells for the engine.
-
-A read whose counter block misses waits for its verify walk, which answers
-only when its slowest node has arrived, been hashed and checked. With nodes on
-chip most walks read the counter block and one level-1 node side by side, so
-against the 80 to 140 cycle memory model the reads of the ``r12`` test that
-fetch metadata add 156 cycles at the 99th percentile (p50 6), down from 235
-before nodes were cached. The remaining wait above a plain fill comes from
-the probes before the node reads (about 10 cycles), the chained node checks,
-and update walks, which run alone and hold off new verify walks for about
-390 cycles each.
+wait for their reads and writes, answer their miss registers with errors,
+release their claims and pins and report nothing. Dirty nodes are then
+dropped with the rest of the cache. The root is cleared by the flush at the
+end of a mode change and by zeroization, so it is zero whenever protection
+starts.
 
 Re-encryption sequencer
 -----------------------

@@ -303,36 +303,58 @@ Protection starts from an empty region with no initialization sweep:
 Tree nodes on chip
 ------------------
 
-The metadata cache keeps tree nodes beside counter blocks and MAC lines. A
-node on chip has been verified, so it is trusted, and its memory copy is not
-read again while it stays. The root counts as on chip. An update walk writes
-every node on its path, so a change to the memory copy of an on-chip node is
-overwritten if an update walk passes through the node first. Otherwise the
-first walk that reads the node after it has left the cache reports it, a
-verify walk with fault type 5 and an update walk with fault type 6 and the
-fail state.
+The metadata cache keeps tree nodes beside counter blocks and MAC lines, and
+the tree is write-back like the rest of the metadata. A node on chip has been
+verified or built by the block, so it is trusted, and its memory copy is not
+read while it stays. A node on chip can be dirty, which means that it is newer
+than its memory copy and that its parent holds the entry of the newer version.
+The root counts as on chip and is never written to memory.
+
+The newest version of a node is its copy on chip if there is one, and
+otherwise its memory copy. Whenever no walk is running and no metadata write
+is outstanding, the newest version of every counter block and node that has
+ever been written matches the entry that the newest version of its parent
+holds for it, and the root holds the entries of the top level. This is the
+invariant the tree keeps. Everything below follows from it.
 
 Verify walk
   A counter-block fill reads the counter block and the ancestors below the
   lowest ancestor on chip, and checks each of them against its parent's
-  entry. Nodes whose parent entry is zero are not read (see above). Every
-  node that the walk read and verified is kept on chip if its set has an
-  invalid way, or else if the way that the replacement order would give up
-  next holds a clean line that no miss register and no other insertion
-  holds. Otherwise it is dropped, and a dirty line is never evicted for it. So in a session whose cache has room, a second
-  counter block under the same level-1 node reads only the counter block.
+  entry, the lowest ancestor on chip giving the first trusted entry. Nodes
+  whose parent entry is zero are not read (see above). A node that the walk
+  read and verified may be kept on chip, clean, if its set has an invalid
+  way or the way that the replacement order gives up next holds a clean
+  line. A dirty line is never evicted for it. So in a session whose cache has
+  room, a second counter block under the same level-1 node reads only the
+  counter block.
 
 Update walk
-  A dirty counter block that leaves the cache has its new tag written into
-  its level-1 node, and every ancestor up to the root is updated in turn.
-  Ancestors that are not on chip are read and verified first. Every updated
-  node on levels 1 to ``D - 1`` is written to memory, and a copy that is on
-  chip is updated in place, so nodes on chip are never dirty and leave the
-  cache without a write-back. The written nodes may be kept on chip under the
-  rule of a verify walk.
+  A dirty counter block or a dirty node that leaves the cache has its new
+  tag written into its parent. If the parent is on chip, the entry is patched
+  there and the parent becomes dirty, so no node is read or written. For a
+  stream of writes the level-1 node is normally on chip, and a dirty counter
+  block then costs one patch and no node write. Otherwise the walk reads and
+  checks the ancestors up to the lowest one on chip, as a verify walk does,
+  rebuilds each of them with the new entry of the level below, writes them
+  to memory and patches the new entry of the highest of them into the lowest
+  ancestor on chip, which becomes dirty, or into the root. The line that left
+  the cache is written back after its walk. Rebuilt nodes may be kept on
+  chip, clean, under the rule of a verify walk.
 
-Dropping cached nodes is never visible in data or responses. It only changes
-which node reads reach the downstream port.
+A tree node is read by at most one walk at a time, and never while a write of
+that node is outstanding, so a walk always reads the newest version. Tampering
+with the memory copy of a node is reported by the first walk that reads that
+copy, a verify walk with fault type 5 and an update walk with fault type 6 and
+the fail state. A memory copy that is overwritten by the block before any walk
+reads it is never used, so a replayed old version of a node whose newer copy
+is on chip, dirty or clean, is never used and is not reported. Tampering with
+a node that no walk reads again is not reported.
+
+Dropping a clean node is never visible in data or responses. It only changes
+which node reads reach the downstream port. Dirty nodes that the cache drops
+without a write-back (zeroization, the fail state, leaving protected mode)
+follow the rule of dirty counter blocks, because the keys and the root that
+they belong to are gone with them.
 
 Modes
 -----
@@ -373,6 +395,13 @@ together when the flush is done. Dirty metadata is dropped on purpose,
 because the next protected session starts from an empty region under new
 keys anyway.
 
+Wiping. Whenever the keys are zeroized (leaving protected mode, and the fail
+state), the request tracker's buffers, which hold plaintext, ciphertext and
+pads, are overwritten with zeros once the requests in flight have their
+responses. STATUS.WIPING reads 1 while this runs (under 200 cycles), and
+STATUS.CHANGING does not clear before it has finished. A reset does not wipe
+the buffers, and nothing in them can be read through a port.
+
 Fail state. ``fail_i`` takes effect three cycles after it is first sampled
 high, and every fault of type 4, 6 or 7, as well as a tamper fault (type 1 or
 5, and type 2 from page re-encryption) while CTRL.FAIL_ON_TAMPER is set,
@@ -383,8 +412,8 @@ STATUS.CHANGING reads 1) until the requests in flight have their responses
 and the metadata state is invalidated, then traffic is accepted again, with
 region accesses answered SLVERR. A metadata or tree write-back that had
 already been handed to the memory port when the fail state began still goes
-out, so at most 15 engine writes (eight eviction-buffer entries and one
-update walk's seven nodes) reach the downstream port after the first fail
+out, so at most 16 engine writes (eight eviction-buffer entries and eight
+node writes of update walks) reach the downstream port after the first fail
 cycle, and none once STATUS.CHANGING has cleared. No write-back starts in the
 fail state. In the fail state writes to CTRL and to the
 configuration registers answer PSLVERR, EVENTS and IRQ_ENABLE stay writable,
@@ -430,7 +459,8 @@ Offset  Name            Access                 Fields
 0x004   CTRL            RW                     bit 0 BYPASS (reset 1), bit 1 FAIL_ON_TAMPER
                                                (reset 0)
 0x008   STATUS          RO                     bits 1:0 MODE (0 bypass, 1 protected, 2 fail),
-                                               bit 2 KEYS_READY, bit 3 CHANGING, bit 4 IDLE
+                                               bit 2 KEYS_READY, bit 3 CHANGING, bit 4 IDLE,
+                                               bit 5 WIPING
 0x00C   EVENTS          W1C                    bit 0 REFUSED, bit 1 FAULT, bit 2 FAIL,
                                                bit 3 MODE_DONE, bit 4 KEY_LOADED
 0x010   IRQ_ENABLE      RW                     same bits as EVENTS (reset 0)
@@ -558,10 +588,10 @@ Same page under re-encryption
 
 Same metadata line
   A metadata line is written back only if it was changed since it was
-  filled. At most one downstream write to a metadata line is outstanding. A fill of a
-  metadata line whose write-back is in flight is issued only after that
-  write's response, so a fill never reads stale memory. Two verify walks may
-  fetch the same tree node.
+  filled. At most one downstream write to a metadata line is outstanding. A
+  read of a metadata line whose write is in flight, a fill or a walk's node
+  read, is issued only after that write's response, so a read never gets
+  stale memory. A tree node is read or rebuilt by one walk at a time.
 
 Same AXI ID
   Read responses with one ID leave in request order, and so do write
