@@ -394,3 +394,138 @@ walk's read and its patch loses nothing.
        counter in the node tag would change the memory format. Listed as a
        known issue.
      - known issue
+
+Review of write-back tree nodes and walks side by side
+------------------------------------------------------
+
+Tree nodes are now write-back in the metadata cache, update walks stop at the
+lowest ancestor on chip, and verify and update walks share the four walk
+slots, kept apart by claims, pins and the rule for outstanding lines. The
+change was reviewed from the requirements, the plan and the changed sections
+of the specification and the microarchitecture only, without the RTL, the
+tests or the models. We worked cases by hand in cycle order (probes, claims,
+writes, inserts, patches and Bs) and recomputed the budgets for node writes,
+pins per set, eviction-buffer occupancy and the fail-state write limit.
+Nothing was simulated. W1 to W4 come from a first pass over the change, and
+their fixes are already in the text. W5 to W8 are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - Sibling counter blocks Ca and Cb leave together in a fresh region.
+       Both walks probe, find the root entry zero and claim the same nodes.
+       The second waits for the claims, then rebuilds the path from zero
+       with only Cb's entry and patches the root over the first. Page a
+       reads as zeros and its next write reuses a seed. Outside a fresh
+       region the second walk reports a false tamper.
+     - high
+     - A walk probes, claims, then probes the same levels again and takes
+       entries only from the second probe. If the lowest ancestor on chip
+       has changed, it releases its claims and starts over. A node claimed
+       by one walk is inserted by no other.
+     - ``tree_wb_fresh_siblings``
+   * - W2
+     - Dirty node P1 waits in the eviction buffer while the walk of its
+       dirty child claims nodes above it. If an unissued entry counts as
+       outstanding and the child keeps its claims while it waits, P1's walk
+       waits on those claims and the buffer fills and hangs. If it does not
+       count, the child rebuilds the old P1 from memory and an update is
+       lost.
+     - high
+     - A line is outstanding from entering the eviction buffer until its B.
+       A walk that meets one takes no slot, claim or pin and waits outside
+       the slots. The waiting entry highest in the tree starts first.
+     - ``tree_wb_parent_in_evict``
+   * - W3
+     - Walk Ua copies dirty P1, walk Uc patches P1, P1 is evicted and its
+       walk patches P2. Ua's patch then misses P1, goes on upward, rebuilds
+       P1 from its stale copy and patches P2 again. Two versions of P1
+       exist and one update is lost.
+     - high
+     - The second probe of an update walk pins the way of its lowest
+       ancestor on chip until the patch is answered. No victim choice and
+       no insert takes a pinned way, and a patch never goes on upward.
+     - ``tree_wb_pinned_victim``
+   * - W4
+     - Two update walks write level-1 nodes at once with the level as write
+       index. Both carry one ID, a B is credited to the wrong walk, its
+       claims drop early and a verify walk reads the old node (false
+       tamper). Four walks can also exceed the write IDs and the fail-state
+       write limit.
+     - medium
+     - Node writes take one of eight write IDs from a pool with a routing
+       table, a walk ends only on its own Bs, and the pool bounds the node
+       writes that reach memory after the fail state begins.
+     - ``tree_wb_reverse_b``
+   * - W5
+     - Update walk A for Ca (P1 up to P4 off chip, root entry zero) rebuilds
+       P1 to P4, issues their writes and inserts P1 clean before P1's B,
+       which the text allows. Walk C for a sibling counter block starts in
+       that window, finds P1 on chip, pins and patches it. P1 is then
+       evicted dirty, its walk patches P2 (also inserted by A) and P1's
+       write-back leaves while A's write of P1 is still in flight. Two
+       writes of P1 with different IDs are outstanding, and if A's older
+       copy lands last, the next walk through P1 reports a false tamper
+       (type 6 enters the fail state). The same sequence on P4, with A's
+       root patch arriving after P4's own walk has patched the root, leaves
+       the root holding A's entry. If A's copy of P4 also lands last, the
+       tree is consistent but P4 holds a zero entry for C's subtree, so C's
+       page reads as never written and its next write reuses minor 1.
+     - high
+     - An update walk inserts a rebuilt node only once that node's write
+       has its B and the walk's patch has been answered, just before it
+       releases its claims. The specification states the same condition
+       for keeping rebuilt nodes.
+     - ``tree_wb_insert_before_b``; tree engine checker (no insert of a
+       rebuilt node while its write or the walk's patch is owed)
+   * - W6
+     - Ca leaves and its walk patches level-1 node P1 on chip, which becomes
+       dirty. P2 still holds the entry of P1's memory copy, as write-back
+       intends, and is patched only when P1 leaves. At this quiet moment
+       (no walk, no metadata write) the stated invariant says that P1's
+       newest version, its copy on chip, matches P2's entry, and the
+       definition of a dirty node says that P2 holds the entry of the newer
+       version. Both are false, so a model or scoreboard built on them
+       flags correct behaviour.
+     - medium
+     - The definition of a dirty node says that its parent's entry still
+       belongs to the memory copy until the node leaves the cache. The
+       invariant is stated for every written line with no copy on chip (in
+       the cache or the eviction buffer), whose memory copy matches the
+       entry that the newest version of its parent holds for it.
+     - protocol model (invariant checked at every quiet state)
+   * - W7
+     - A verify walk inserts P1 clean. The memory model replays an older
+       version of P1. Later P1 is the clean victim of a miss and is
+       dropped, and the next fill of a counter block under P1 reads the old
+       copy, which does not match P2's entry, so fault type 5 is reported.
+       The specification says that a replayed old version of a node whose
+       newer copy is clean on chip is never reported.
+     - medium
+     - A replay under a dirty copy, on chip or in the eviction buffer, that
+       lands before the write-back is overwritten and never reported. A
+       replay under a clean copy is reported by the first walk that reads
+       the node after the copy is dropped, unless a write-back of the node
+       overwrites it first.
+     - ``tree_wb_replay_clean``, ``tree_wb_replay_dirty``
+   * - W8
+     - Memory holds AWREADY low and an eviction write-back waits in the
+       memory port when the fail state begins. The specification says it
+       still goes out and counts eight eviction-buffer entries in the limit
+       of 16 engine writes after the first fail cycle. The microarchitecture
+       withdraws it and drops its entry. A test written from the
+       specification expects a write that the design never makes, and the
+       limit is derived from a rule the design does not follow.
+     - medium
+     - One rule in both documents. We keep the withdrawal (the entry is
+       dropped anyway, and its W beats cannot have left) and restate the
+       limit from it, counting every engine source that can still start a
+       write after the first fail cycle.
+     - ``tree_wb_fail_mid_update``
