@@ -38,8 +38,12 @@ root and the keys are gone.
 
 While ``rst_ni`` is low, and in the first cycle after it rises, no port
 accepts a transfer. Every READY output, ``pready_o`` and ``key_ack_o`` are
-low, and every VALID output is low. From the second cycle after release
-every port works normally.
+low, and every VALID output is low. Every other output except the data and
+address buses (IDs, response codes, last flags, ``prdata_o``, ``pslverr_o``,
+``irq_o``) is known from the first clock edge after ``rst_ni`` falls, whether
+its VALID is asserted or not. Data and address buses are known while their
+VALID is asserted. From the second cycle after release every port works
+normally.
 
 The block forgets every transaction it had on its ports. The neighbours must
 therefore be reset with it. ``rst_ni`` may be asserted while transfers are
@@ -405,7 +409,8 @@ keys anyway.
 Wiping. Whenever the keys are zeroized (leaving protected mode, and the fail
 state), the request tracker's buffers, which hold plaintext, ciphertext and
 pads, are overwritten with zeros once the requests in flight have their
-responses. STATUS.WIPING reads 1 while this runs (under 200 cycles), and
+responses. STATUS.WIPING reads 1 while this runs (under 200 cycles from the
+last upstream response), and
 STATUS.CHANGING does not clear before it has finished. A reset does not wipe
 the buffers, and nothing in them can be read through a port.
 
@@ -617,6 +622,11 @@ with RLAST for a read, one B for a write.
 Downstream traffic
 ------------------
 
+The block may read metadata that no request has asked for yet. It prefetches
+MAC lines and the next page's counter block ahead of a sequential stream, and
+may read a few of them past the end of the stream. It never writes a
+metadata line that has not changed.
+
 The memory controller must keep the AXI ordering rules for one ID and must
 not interleave read data of different IDs (read interleaving depth one).
 
@@ -702,7 +712,12 @@ first cycle in which the downstream AR is offered to the downstream RLAST.
 At the 99th percentile over 10,000 random reads it is at most 6 cycles.
 
 Sequential reads reach at least 80% of the upstream port's peak of one beat
-per cycle.
+per cycle. The figure is taken on full-line reads in address order over at
+least 8,192 lines, several IDs in flight, starting with none of the stream's
+counter blocks, MAC lines or tree nodes on chip. The stream then fetches one
+MAC line per 8 lines and one counter block per page as it runs, so the
+downstream port carries ``1 + 1/8 + 1/64`` line reads for each line returned,
+which sets a ceiling near 87.7%.
 
 After 16 idle cycles no register outside the control unit is enabled, and at
 25% random load the AES stage enables are active at most 35% of cycles. The
