@@ -77,24 +77,10 @@ module bm_reenc_seq
 
   localparam int unsigned SLOTS = NUM_REENC_SLOTS;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
-  localparam int unsigned CTR_WORDS = BEATS_PER_LINE;
-  localparam int unsigned WORD_COUNT_W = $clog2(CTR_WORDS + 1);
-  localparam int unsigned LINE_COUNT_W = LINE_IN_PAGE_W + 1;
-  localparam int unsigned DRAIN_WAIT = 3;
-  localparam int unsigned DRAIN_W = $clog2(DRAIN_WAIT + 1);
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS_PER_LINE - 1);
 
   // Cache tags: counter-block words use 0 to 3, line slots 16 to 19
   localparam int unsigned CACHE_TAG_SLOT_BIT = 4;
-
-  typedef enum logic [2:0] {
-    PAGE_IDLE      = 3'd0,
-    PAGE_DRAIN     = 3'd1,
-    PAGE_CTR_READ  = 3'd2,
-    PAGE_LINES     = 3'd3,
-    PAGE_CTR_WRITE = 3'd4,
-    PAGE_FAULT     = 3'd5
-  } page_state_e;
 
   typedef enum logic [1:0] {
     WRITE_IDLE = 2'd0,
@@ -125,24 +111,8 @@ module bm_reenc_seq
     return CHK_SLOT_W'(CHK_SLOT_REENC_BASE) + CHK_SLOT_W'(index);
   endfunction
 
-  function automatic minor_t minor_of(block_t [CTR_WORDS-1:0] words,
-                                      logic [LINE_IN_PAGE_W-1:0] line);
-    minor_t value;
-    value = '0;
-    for (int j = 0; j < LINES_PER_PAGE; j++) begin
-      if (line == LINE_IN_PAGE_W'(j)) begin
-        value = words[minor_word_of(LINE_IN_PAGE_W'(j))][minor_lsb_of(LINE_IN_PAGE_W'(j))+:MINOR_W];
-      end
-    end
-    return value;
-  endfunction
-
   logic clock_enable;
   logic clk_gated;
-
-  page_state_e state_q;
-  logic block_valid_q;
-  page_addr_t page_q;
 
   // Slot signals
   logic [SLOTS-1:0] slot_active;
@@ -169,242 +139,69 @@ module bm_reenc_seq
     return {page, line};
   endfunction
 
-  // Overflow intake, closed in the first cycle after reset
-  logic live_q;
+  // Page control
   logic ovf_accept;
-  write_state_e write_state_q;
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else if (!live_q) begin
-      live_q <= 1'b1;
-    end
-  end
-
-  assign seq_trk_ovf_ready_o = live_q && (state_q == PAGE_IDLE) && (write_state_q != WRITE_DATA)
-      && !ctrl_zeroize_i;
-  assign ovf_accept = trk_seq_ovf_valid_i && seq_trk_ovf_ready_o;
-
-  // Page addresses, built while the page drains
-  logic [DRAIN_W-1:0] drain_count_q;
-  line_addr_t offset_q;
-  line_addr_t ctr_line_q;
-  line_addr_t mac_line_q;
-  logic drain_done;
-  logic drain_counting;
-
-  assign drain_counting = (state_q == PAGE_DRAIN) && (drain_count_q != DRAIN_W'(DRAIN_WAIT));
-  assign drain_done = (state_q == PAGE_DRAIN) && (drain_count_q == DRAIN_W'(DRAIN_WAIT))
-      && !trk_seq_page_busy_i;
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_count_q <= '0;
-    end else if (ovf_accept || drain_counting) begin
-      drain_count_q <= ovf_accept ? '0 : drain_count_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_gated) begin
-    if (state_q == PAGE_DRAIN && drain_count_q == '0) begin
-      offset_q <= region_line_offset(cfg_i, line_addr_of(page_q, '0));
-    end
-  end
-
-  always_ff @(posedge clk_gated) begin
-    if (state_q == PAGE_DRAIN && drain_count_q == DRAIN_W'(1)) begin
-      ctr_line_q <= cfg_i.ctr_base_line + (offset_q >> LINE_IN_PAGE_W);
-      mac_line_q <= cfg_i.mac_base_line + (offset_q >> $clog2(TAGS_PER_MAC_LINE));
-    end
-  end
-
-  // Counter block read
-  block_t [CTR_WORDS-1:0] ctr_word_q;
-  logic [WORD_COUNT_W-1:0] ctr_sent_q;
-  logic [CTR_WORDS-1:0] ctr_done_q;
-  logic ctr_err_q;
+  logic live;
+  page_addr_t page;
   major_t major;
-  major_t new_major_q;
-  logic ctr_read_done;
-  logic page_cache_take;
-  logic ctr_rsp_valid;
-  logic [BEAT_W-1:0] ctr_rsp_word;
-
-  assign major = ctr_word_q[0][MAJOR_W-1:0];
-  assign ctr_read_done = (state_q == PAGE_CTR_READ) && (&ctr_done_q);
-  assign ctr_rsp_valid = cache_seq_rsp_valid_i && !cache_seq_rsp_i.tag[CACHE_TAG_SLOT_BIT];
-  assign ctr_rsp_word = cache_seq_rsp_i.tag[BEAT_W-1:0];
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctr_sent_q <= '0;
-      ctr_done_q <= '0;
-      ctr_err_q  <= 1'b0;
-    end else if (drain_done || ctrl_zeroize_i) begin
-      ctr_sent_q <= '0;
-      ctr_done_q <= '0;
-      ctr_err_q  <= 1'b0;
-    end else if (state_q == PAGE_CTR_READ && (page_cache_take || ctr_rsp_valid)) begin
-      ctr_sent_q <= ctr_sent_q + WORD_COUNT_W'(page_cache_take);
-      if (ctr_rsp_valid) begin
-        ctr_done_q[ctr_rsp_word] <= 1'b1;
-        ctr_err_q <= ctr_err_q || cache_seq_rsp_i.err;
-      end
-    end
-  end
-
-  for (genvar w = 0; w < CTR_WORDS; w++) begin : g_ctr_word
-    always_ff @(posedge clk_gated) begin
-      if (state_q == PAGE_CTR_READ && ctr_rsp_valid && ctr_rsp_word == BEAT_W'(w)) begin
-        ctr_word_q[w] <= cache_seq_rsp_i.rdata;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_gated) begin
-    if (ctr_read_done) begin
-      new_major_q <= major + 1'b1;
-    end
-  end
-
-  // Counter block write, one word at a time
-  logic [WORD_COUNT_W-1:0] ctr_write_word_q;
-  logic ctr_write_wait_q;
-  logic ctr_write_err_q;
-  logic ctr_write_done;
-  logic lines_done;
-  logic [LINE_COUNT_W-1:0] next_line_q;
-
-  assign ctr_write_done = (state_q == PAGE_CTR_WRITE) && !ctr_write_wait_q
-      && ctr_write_word_q == WORD_COUNT_W'(CTR_WORDS);
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctr_write_word_q <= '0;
-      ctr_write_wait_q <= 1'b0;
-      ctr_write_err_q  <= 1'b0;
-    end else if (lines_done || ctrl_zeroize_i) begin
-      ctr_write_word_q <= '0;
-      ctr_write_wait_q <= 1'b0;
-      ctr_write_err_q  <= 1'b0;
-    end else if (state_q == PAGE_CTR_WRITE && (page_cache_take || ctr_rsp_valid)) begin
-      if (page_cache_take) begin
-        ctr_write_word_q <= ctr_write_word_q + 1'b1;
-        ctr_write_wait_q <= 1'b1;
-      end else begin
-        ctr_write_wait_q <= 1'b0;
-        ctr_write_err_q  <= ctr_write_err_q || cache_seq_rsp_i.err;
-      end
-    end
-  end
-
-  // Line allocation, lowest free slot first
+  major_t new_major;
+  line_addr_t ctr_line;
+  line_addr_t mac_line;
   logic alloc_valid;
   logic [SLOT_W-1:0] alloc_slot;
   logic [LINE_IN_PAGE_W-1:0] alloc_line;
   minor_t alloc_minor;
+  logic page_cache_want;
+  meta_req_t page_cache_req;
+  logic page_cache_take;
+  logic ctr_rsp_valid;
+  logic [BEAT_W-1:0] ctr_rsp_word;
+  logic page_fault_want;
+  fault_type_e page_fault_type;
+  logic page_busy;
+  write_state_e write_state_q;
 
-  always_comb begin
-    alloc_slot = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (!slot_active[s]) alloc_slot = SLOT_W'(s);
-    end
-  end
+  assign ctr_rsp_valid = cache_seq_rsp_valid_i && !cache_seq_rsp_i.tag[CACHE_TAG_SLOT_BIT];
+  assign ctr_rsp_word  = cache_seq_rsp_i.tag[BEAT_W-1:0];
 
-  assign alloc_line = next_line_q[LINE_IN_PAGE_W-1:0];
-  assign alloc_minor = minor_of(ctr_word_q, alloc_line);
-  assign alloc_valid = (state_q == PAGE_LINES) && !next_line_q[LINE_IN_PAGE_W]
-      && !(&slot_active) && !ctrl_zeroize_i;
-  assign lines_done = (state_q == PAGE_LINES) && next_line_q[LINE_IN_PAGE_W] && !(|slot_active)
-      && write_state_q == WRITE_IDLE;
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_line_q <= '0;
-    end else if (ctr_read_done || alloc_valid) begin
-      next_line_q <= ctr_read_done ? '0 : next_line_q + 1'b1;
-    end
-  end
-
-  // Page state
-  fault_type_e page_fault_type_q;
-  logic page_fault_take;
-
-  page_state_e state_d;
-  logic block_valid_d;
-
-  always_comb begin
-    state_d = state_q;
-    block_valid_d = block_valid_q;
-    case (state_q)
-      PAGE_IDLE: begin
-        if (ovf_accept) begin
-          state_d = PAGE_DRAIN;
-          block_valid_d = 1'b1;
-        end
-      end
-      PAGE_DRAIN: begin
-        if (drain_done) state_d = PAGE_CTR_READ;
-      end
-      PAGE_CTR_READ: begin
-        if (ctr_read_done) state_d = (ctr_err_q || (&major)) ? PAGE_FAULT : PAGE_LINES;
-      end
-      PAGE_LINES: begin
-        if (lines_done) state_d = PAGE_CTR_WRITE;
-      end
-      PAGE_CTR_WRITE: begin
-        if (ctr_write_done) begin
-          state_d = ctr_write_err_q ? PAGE_FAULT : PAGE_IDLE;
-          block_valid_d = ctr_write_err_q;
-        end
-      end
-      PAGE_FAULT: begin
-        if (page_fault_take) begin
-          state_d = PAGE_IDLE;
-          block_valid_d = 1'b0;
-        end
-      end
-      default: begin
-        state_d = PAGE_IDLE;
-        block_valid_d = 1'b0;
-      end
-    endcase
-    if (ctrl_zeroize_i) begin
-      state_d = PAGE_IDLE;
-      block_valid_d = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= PAGE_IDLE;
-      block_valid_q <= 1'b0;
-    end else if (state_d != state_q || block_valid_d != block_valid_q) begin
-      state_q <= state_d;
-      block_valid_q <= block_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      page_q <= '0;
-    end else if (ovf_accept) begin
-      page_q <= trk_seq_ovf_page_i;
-    end
-  end
-
-  // A failed write of the new counter block is fatal. Lines already rewritten under the new major
-  // would otherwise be rewritten under the same counter by the next overflow of the page.
-  always_ff @(posedge clk_gated) begin
-    if (ctr_read_done || ctr_write_done) begin
-      page_fault_type_q <= !ctr_read_done ? FAULT_META_WRITE
-          : (ctr_err_q ? FAULT_META_READ : FAULT_MAJOR_WRAP);
-    end
-  end
-
-  assign seq_trk_block_valid_o = block_valid_q;
-  assign seq_trk_block_page_o  = page_q;
+  bm_reenc_seq_page #(
+      .SLOTS(SLOTS)
+  ) u_page (
+      .clk_i                (clk_gated),
+      .rst_ni               (rst_ni),
+      .cfg_i                (cfg_i),
+      .ctrl_zeroize_i       (ctrl_zeroize_i),
+      .trk_seq_ovf_valid_i  (trk_seq_ovf_valid_i),
+      .trk_seq_ovf_page_i   (trk_seq_ovf_page_i),
+      .seq_trk_ovf_ready_o  (seq_trk_ovf_ready_o),
+      .trk_seq_page_busy_i  (trk_seq_page_busy_i),
+      .seq_trk_block_valid_o(seq_trk_block_valid_o),
+      .seq_trk_block_page_o (seq_trk_block_page_o),
+      .slot_active_i        (slot_active),
+      .write_idle_i         (write_state_q == WRITE_IDLE),
+      .write_data_i         (write_state_q == WRITE_DATA),
+      .alloc_valid_o        (alloc_valid),
+      .alloc_slot_o         (alloc_slot),
+      .alloc_line_o         (alloc_line),
+      .alloc_minor_o        (alloc_minor),
+      .ovf_accept_o         (ovf_accept),
+      .live_o               (live),
+      .page_o               (page),
+      .major_o              (major),
+      .new_major_o          (new_major),
+      .ctr_line_o           (ctr_line),
+      .mac_line_o           (mac_line),
+      .cache_want_o         (page_cache_want),
+      .cache_req_o          (page_cache_req),
+      .cache_take_i         (page_cache_take),
+      .ctr_rsp_valid_i      (ctr_rsp_valid),
+      .ctr_rsp_word_i       (ctr_rsp_word),
+      .ctr_rsp_rdata_i      (cache_seq_rsp_i.rdata),
+      .ctr_rsp_err_i        (cache_seq_rsp_i.err),
+      .fault_want_o         (page_fault_want),
+      .fault_type_o         (page_fault_type),
+      .busy_o               (page_busy)
+  );
 
   // Slot request picks
   logic open_valid;
@@ -499,7 +296,7 @@ module bm_reenc_seq
   assign seq_mac_mask_valid_o = mask_valid;
   assign seq_mac_mask_o = '{
           slot: check_slot(mask_index),
-          line_addr: line_addr_of(page_q, slot_line[mask_index]),
+          line_addr: line_addr_of(page, slot_line[mask_index]),
           major: major,
           minor: slot_minor[mask_index]
       };
@@ -513,8 +310,8 @@ module bm_reenc_seq
   // Pad requests, old pads first
   assign seq_pad_valid_o = pad_valid;
   assign seq_pad_req_o = '{
-          line_addr: line_addr_of(page_q, slot_line[pad_index]),
-          major: pad_old[pad_index] ? major : new_major_q,
+          line_addr: line_addr_of(page, slot_line[pad_index]),
+          major: pad_old[pad_index] ? major : new_major,
           minor: pad_old[pad_index] ? slot_minor[pad_index] : '0,
           block: pad_block[pad_index],
           dest: '{
@@ -529,7 +326,7 @@ module bm_reenc_seq
   assign seq_mem_ar_valid_o = ar_valid;
   assign seq_mem_ar_o = '{
           index: ENG_INDEX_W'(ar_index),
-          line_addr: line_addr_of(page_q, slot_line[ar_index])
+          line_addr: line_addr_of(page, slot_line[ar_index])
       };
   assign ar_take = ar_valid && mem_seq_ar_ready_i;
 
@@ -537,40 +334,18 @@ module bm_reenc_seq
   logic cache_valid_q;
   meta_req_t cache_req_q;
   logic cache_free;
-  logic page_cache_want;
   logic cache_load;
-  meta_req_t page_cache_req;
   meta_req_t slot_cache_req;
   line_addr_t slot_mac_line;
   logic [LINE_IN_PAGE_W-1:0] cache_line;
 
   assign cache_free = !cache_valid_q || cache_seq_req_ready_i;
-  assign page_cache_want = (state_q == PAGE_CTR_READ && ctr_sent_q != WORD_COUNT_W'(CTR_WORDS))
-      || (state_q == PAGE_CTR_WRITE && !ctr_write_wait_q
-          && ctr_write_word_q != WORD_COUNT_W'(CTR_WORDS));
   assign cache_load = cache_free && (page_cache_want || cache_pick_valid) && !ctrl_zeroize_i;
   assign page_cache_take = cache_load && page_cache_want;
   assign cache_slot_take = cache_load && !page_cache_want;
 
-  always_comb begin
-    page_cache_req = '0;
-    page_cache_req.cls = META_CLASS_CTR;
-    page_cache_req.line_addr = ctr_line_q;
-    page_cache_req.wmask = 2'b11;
-    if (state_q == PAGE_CTR_WRITE) begin
-      page_cache_req.op   = META_OP_WRITE;
-      page_cache_req.word = ctr_write_word_q[BEAT_W-1:0];
-      page_cache_req.tag  = META_TAG_W'(ctr_write_word_q[BEAT_W-1:0]);
-      if (ctr_write_word_q == '0) page_cache_req.wdata = AXI_DATA_W'(new_major_q);
-    end else begin
-      page_cache_req.op   = META_OP_READ;
-      page_cache_req.word = ctr_sent_q[BEAT_W-1:0];
-      page_cache_req.tag  = META_TAG_W'(ctr_sent_q[BEAT_W-1:0]);
-    end
-  end
-
   assign cache_line = slot_line[cache_index];
-  assign slot_mac_line = mac_line_q + line_addr_t'(cache_line[LINE_IN_PAGE_W-1:3]);
+  assign slot_mac_line = mac_line + line_addr_t'(cache_line[LINE_IN_PAGE_W-1:3]);
 
   always_comb begin
     slot_cache_req = '0;
@@ -639,8 +414,8 @@ module bm_reenc_seq
           data: slot_buffer[gen_slot_q][gen_beat_q],
           beat: gen_beat_q,
           kind: MAC_KIND_DATA,
-          line_addr: line_addr_of(page_q, slot_line[gen_slot_q]),
-          major: new_major_q,
+          line_addr: line_addr_of(page, slot_line[gen_slot_q]),
+          major: new_major,
           minor: '0,
           level: '0,
           dest: check_slot(gen_slot_q)
@@ -689,7 +464,7 @@ module bm_reenc_seq
   assign seq_mem_aw_valid_o = (write_state_q == WRITE_AW);
   assign seq_mem_aw_o = '{
           index: ENG_INDEX_W'(write_slot_q),
-          line_addr: line_addr_of(page_q, slot_line[write_slot_q])
+          line_addr: line_addr_of(page, slot_line[write_slot_q])
       };
   assign seq_mem_w_valid_o = (write_state_q == WRITE_DATA);
   assign seq_mem_w_o = '{
@@ -700,14 +475,11 @@ module bm_reenc_seq
   // Faults, one a cycle. Page faults only arise while no slot is active.
   logic fault_valid_q;
   fault_t fault_q;
-  logic page_fault_want;
   logic [SLOTS-1:0] fault_take;
   logic slot_fault_any;
   logic [SLOT_W-1:0] fault_slot;
 
-  assign page_fault_want = (state_q == PAGE_FAULT);
-  assign page_fault_take = page_fault_want;
-  assign slot_fault_any  = |fault_want;
+  assign slot_fault_any = |fault_want;
 
   always_comb begin
     fault_slot = '0;
@@ -736,13 +508,13 @@ module bm_reenc_seq
       fault_q.id    <= '0;
       fault_q.level <= '0;
       if (page_fault_want) begin
-        fault_q.fault_type <= page_fault_type_q;
-        fault_q.addr <= (page_fault_type_q == FAULT_MAJOR_WRAP) ? {page_q, PAGE_OFFSET_W'(0)}
-            : {ctr_line_q, LINE_OFFSET_W'(0)};
-        fault_q.fatal <= (page_fault_type_q != FAULT_META_READ);
+        fault_q.fault_type <= page_fault_type;
+        fault_q.addr <= (page_fault_type == FAULT_MAJOR_WRAP) ? {page, PAGE_OFFSET_W'(0)}
+            : {ctr_line, LINE_OFFSET_W'(0)};
+        fault_q.fatal <= (page_fault_type != FAULT_META_READ);
       end else begin
         fault_q.fault_type <= slot_fault_type[fault_slot];
-        fault_q.addr <= {line_addr_of(page_q, slot_line[fault_slot]), LINE_OFFSET_W'(0)};
+        fault_q.addr <= {line_addr_of(page, slot_line[fault_slot]), LINE_OFFSET_W'(0)};
         fault_q.fatal <= 1'b0;
       end
     end
@@ -842,10 +614,10 @@ module bm_reenc_seq
   end
 
   // Busy and unit clock gate
-  assign seq_ctrl_busy_o = (state_q != PAGE_IDLE) || block_valid_q || (|slot_active)
+  assign seq_ctrl_busy_o = page_busy || (|slot_active)
       || fault_valid_q || cache_valid_q || gen_busy_q || (write_state_q != WRITE_IDLE);
 
-  assign clock_enable = seq_ctrl_busy_o || ovf_accept || ctrl_zeroize_i || (|slot_load) || !live_q;
+  assign clock_enable = seq_ctrl_busy_o || ovf_accept || ctrl_zeroize_i || (|slot_load) || !live;
 
   bm_clock_gate u_clock_gate (
       .clk_i        (clk_i),

@@ -32,6 +32,7 @@ rtl/bm_tree_walk.sv
 rtl/bm_tree_engine.sv
 rtl/bm_reenc_seq_pick.sv
 rtl/bm_reenc_seq_slot.sv
+rtl/bm_reenc_seq_page.sv
 rtl/bm_reenc_seq.sv
 rtl/bm_mem_port.sv
 rtl/bm_trk_pick.sv

@@ -13,6 +13,7 @@ rtl/bm_mac_check.sv
 rtl/bm_mac_engine.sv
 rtl/bm_reenc_seq_pick.sv
 rtl/bm_reenc_seq_slot.sv
+rtl/bm_reenc_seq_page.sv
 rtl/bm_reenc_seq.sv
 dv/checkers/bm_pad_engine_checker.sv
 dv/checkers/bm_pad_engine_bind.sv
