@@ -85,19 +85,7 @@ module bm_ram_1r1w #(
     // Macro array
     for (genvar row = 0; row < BANKS; row++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        if (SHAPE == SHAPE_RF_128X64) begin : g_128x64
-          fakeregfile_128x64 u_macro (
-              .rclk     (clk_i),
-              .ren_in   (bank_read_enable[row]),
-              .raddr_in (macro_read_addr),
-              .rdata_out(bank_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wclk     (clk_i),
-              .wen_in   (bank_write_enable[row]),
-              .waddr_in (macro_write_addr),
-              .wdata_in (wdata_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ({MACRO_WIDTH{1'b1}})
-          );
-        end else if (SHAPE == SHAPE_RF_64X64) begin : g_64x64
+        if (SHAPE == SHAPE_RF_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk_i),
               .ren_in   (bank_read_enable[row]),

@@ -23,11 +23,12 @@ package bm_ram_pkg;
   localparam int unsigned SHAPE_RAM_64X256 = 3;
   localparam int unsigned SHAPE_RAM_256X256 = 4;
 
-  // Two-port fakeregfile shapes
-  localparam int unsigned NUM_1R1W_SHAPES = 3;
-  localparam int unsigned SHAPE_RF_128X64 = 0;
-  localparam int unsigned SHAPE_RF_64X64 = 1;
-  localparam int unsigned SHAPE_RF_32X46 = 2;
+  // Two-port fakeregfile shapes. We leave fakeregfile_128x64 out, because its M4 power straps
+  // start 0.024 um from the ends of its pins and touch many of them, and the router cannot reach
+  // those pins without a spacing violation. Two fakeregfile_64x64 take its place and route clean.
+  localparam int unsigned NUM_1R1W_SHAPES = 2;
+  localparam int unsigned SHAPE_RF_64X64 = 0;
+  localparam int unsigned SHAPE_RF_32X46 = 1;
 
   // Areas are the LEF footprints in units of 0.01 um^2
   function automatic macro_shape_t macro_shape(ram_ports_e ports, int unsigned shape);
@@ -42,7 +43,6 @@ package bm_ram_pkg;
       endcase
     end
     case (shape)
-      SHAPE_RF_128X64: return '{depth: 128, width: 64, area: 28090};
       SHAPE_RF_64X64: return '{depth: 64, width: 64, area: 23408};
       SHAPE_RF_32X46: return '{depth: 32, width: 46, area: 10214};
       default: return '0;
