@@ -47,4 +47,5 @@ rtl/bm_req_tracker.sv
 rtl/bm_ctrl_regs.sv
 rtl/bm_ctrl_mode.sv
 rtl/bm_ctrl.sv
+rtl/bm_top_glue.sv
 rtl/bm_top.sv

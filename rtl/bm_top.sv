@@ -172,7 +172,6 @@ module bm_top
   mac_gen_rsp_t mac_trk_gen_rsp;
   logic mac_mem_rready_hold;
   logic mac_ctrl_busy;
-  logic mem_mac_rbeat_valid;
 
   // Metadata cache clients
   logic [NUM_META_CLIENTS-1:0] cli_cache_req_valid;
@@ -349,20 +348,26 @@ module bm_top
   // tracker reports the lines it decrypted for a read or for a merge that it kept.
   assign src_ctrl_validated_lines = {1'b0, mac_trk_result_valid};
 
-  // Busy inputs for idle detection
-  assign unit_ctrl_busy[BUSY_SRC_TRACKER] = !trk_ctrl_idle;
-  assign unit_ctrl_busy[BUSY_SRC_CTR] = ctr_ctrl_busy;
-  assign unit_ctrl_busy[BUSY_SRC_PAD] = pad_ctrl_busy;
-  assign unit_ctrl_busy[BUSY_SRC_MAC] = mac_ctrl_busy;
-  assign unit_ctrl_busy[BUSY_SRC_CACHE] = !cache_ctrl_idle;
-  assign unit_ctrl_busy[BUSY_SRC_MEM] = !mem_ctrl_eng_idle;
-  assign unit_ctrl_busy[BUSY_SRC_TREE] = tree_ctrl_busy;
-  assign unit_ctrl_busy[BUSY_SRC_REENC] = seq_ctrl_busy;
-
-  // A mode change may finish only once the cache, the tree engine and the sequencer have drained
-  // their own traffic as well.
-  assign eng_ctrl_idle = mem_ctrl_eng_idle && cache_ctrl_idle && !ctr_ctrl_busy && !tree_ctrl_busy
-      && !seq_ctrl_busy;
+  // Status gathering and the MAC read-beat select
+  bm_top_glue u_top_glue (
+      .trk_ctrl_idle_i      (trk_ctrl_idle),
+      .ctr_ctrl_busy_i      (ctr_ctrl_busy),
+      .pad_ctrl_busy_i      (pad_ctrl_busy),
+      .mac_ctrl_busy_i      (mac_ctrl_busy),
+      .cache_ctrl_idle_i    (cache_ctrl_idle),
+      .mem_ctrl_eng_idle_i  (mem_ctrl_eng_idle),
+      .tree_ctrl_busy_i     (tree_ctrl_busy),
+      .seq_ctrl_busy_i      (seq_ctrl_busy),
+      .unit_ctrl_busy_o     (unit_ctrl_busy),
+      .eng_ctrl_idle_o      (eng_ctrl_idle),
+      .mem_data_r_valid_i   (mem_data_r_valid),
+      .mem_data_r_pass_i    (mem_data_r.pass),
+      .mem_data_r_slot_i    (mem_data_r.slot),
+      .mem_seq_r_valid_i    (mem_eng_r_valid[ENG_SRC_REENC]),
+      .mem_seq_r_index_i    (mem_eng_r.index[$clog2(NUM_REENC_SLOTS)-1:0]),
+      .mem_mac_rbeat_valid_o(mac_rbeat_valid),
+      .mem_mac_rbeat_slot_o (mac_rbeat_slot)
+  );
 
   bm_req_tracker #(
       .NUM_READ_TRACKERS(NUM_READ_TRACKERS)
@@ -510,17 +515,6 @@ module bm_top
       .pad_rsp_o           (pad_rsp),
       .pad_ctrl_busy_o     (pad_ctrl_busy)
   );
-
-  // Ciphertext beats of protected line reads go straight from the downstream R channel into
-  // the multiplier, so the tag compare finishes one cycle after the last beat. The sequencer's
-  // line reads arrive on the engine side of the memory port and are checked in its own slots.
-  // Both carry the m_axi R data and beat count and never share a cycle, so only the valid and the
-  // slot are muxed.
-  assign mem_mac_rbeat_valid = mem_data_r_valid && !mem_data_r.pass;
-  assign mac_rbeat_valid = mem_mac_rbeat_valid || mem_eng_r_valid[ENG_SRC_REENC];
-  assign mac_rbeat_slot = mem_eng_r_valid[ENG_SRC_REENC]
-      ? chk_slot_t'(CHK_SLOT_REENC_BASE) + chk_slot_t'(mem_eng_r.index[1:0])
-      : mem_data_r.slot;
 
   bm_mac_share u_mac_share (
       .clk_i                 (clk_i),

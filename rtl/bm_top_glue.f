@@ -1,0 +1,2 @@
+rtl/bm_pkg.sv
+rtl/bm_top_glue.sv
