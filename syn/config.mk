@@ -12,7 +12,7 @@ export SDC_FILE = $(BM_ROOT)/syn/bm.sdc
 
 # Macros that the RAM wrappers can place
 BM_MACROS = fakeram_256x128 fakeram_256x64 fakeram7_128x64 fakeram7_64x256 fakeram7_256x256 \
-  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+  fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(BM_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(BM_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 
@@ -28,9 +28,9 @@ export HOLD_SLACK_MARGIN = 20
 
 export CORE_UTILIZATION = 40
 
-# The pad and MAC shares are a few hundred cells behind some 300 and 1,700 ports, so their die
-# is sized for the pins
-ifneq ($(filter bm_pad_share bm_mac_share,$(DESIGN_NAME)),)
+# The pad and MAC shares and the top-level glue are a few hundred cells or fewer behind up to
+# 1,700 ports, so their die is sized for the pins
+ifneq ($(filter bm_pad_share bm_mac_share bm_top_glue,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 4
 endif
 export PLACE_DENSITY = 0.60
