@@ -94,18 +94,29 @@ coverage:
 clean:
 	rm -rf $(BUILD)
 
-# Layout, outside CI: every unit of the default build alone, from syn/config.mk and syn/bm.sdc
-PNR_UNITS := bm_ctrl bm_ctr_mgr bm_mem_port bm_reenc_seq bm_pad_share bm_mac_share \
-  bm_pad_engine bm_mac_engine bm_req_tracker bm_tree_engine bm_meta_cache
+# Layout, outside CI: every unit of the default build alone, from syn/config.mk and syn/bm.sdc.
+# PNR_JOBS units run at once with PNR_CORES threads each, and PNR_PARAMS_<unit> gives a unit
+# parameters of its own (make pnr PNR_PARAMS_bm_req_tracker=NUM_READ_TRACKERS=8).
+PNR_UNITS := bm_req_tracker bm_mac_engine bm_meta_cache bm_tree_engine bm_pad_engine bm_reenc_seq \
+  bm_ctr_mgr bm_mem_port bm_ctrl bm_mac_share bm_pad_share bm_top_glue
+PNR_JOBS ?= 1
+PNR_CORES ?= 2
+export PNR_CORES
+
+.PHONY: $(addprefix pnr-,$(PNR_UNITS))
 
 pnr:
 	@mkdir -p $(BUILD)/pnr
 	@status=0; \
-	for unit in $(PNR_UNITS); do \
-	  $(PNR_RUN) $$unit $(BUILD)/pnr/$$unit || status=1; \
-	  $(EQUIV_RUN) $$unit $(BUILD)/pnr/$$unit || status=1; \
-	done; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) -O $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
 	python3 syn/pnr_check.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || status=1; \
+	exit $$status
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@mkdir -p $(BUILD)/pnr
+	@status=0; \
+	$(PNR_RUN) $* $(BUILD)/pnr/$* $(PNR_PARAMS_$*) || status=1; \
+	$(EQUIV_RUN) $* $(BUILD)/pnr/$* $(PNR_PARAMS_$*) || status=1; \
 	exit $$status
 
 # Synthesized default build in the simulator, outside CI
