@@ -39,6 +39,10 @@ if grep -Eq '^(x|undriven|full_case|parallel_case)\b' "$work/in/ref.found"; then
   golden_x=dont_care
 fi
 
+# A unit without registers, such as the top-level glue, has no clock or reset to name
+sequential=0
+grep -Eq '^\s*input\s+clk_i\s*;' "$work/in/ref.v" && sequential=1
+
 # The proof is tried from any power-up state first. Without an answer it is tried again from
 # reset, which some units need because their netlist can power up in states the RTL lacks.
 write_job() {
@@ -51,11 +55,14 @@ write_job() {
   echo "mode: replace"
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
-  echo "clock: ['clk_i']"
-  [[ $1 == reset ]] && printf "reset: {rst_ni: 0}\nreset_cycles: 2\n"
+  if [[ $sequential -eq 1 ]]; then
+    echo "clock: ['clk_i']"
+    [[ $1 == reset ]] && printf "reset: {rst_ni: 0}\nreset_cycles: 2\n"
+  fi
   echo "hints: ['in/stages']"
   echo "report_json: 'report.json'"
   echo "budget_wall_s: ${EQCHECK_WALL:-3600}"
+  echo "threads: ${PNR_CORES:-2}"
 }
 
 for start in power_up reset; do
@@ -65,7 +72,7 @@ for start in power_up reset; do
   status=$?
   set -e
   cp "$work/eqcheck_$start.log" "$work/eqcheck.log"
-  [[ $status -ne 2 ]] && break
+  [[ $status -ne 2 || $sequential -eq 0 ]] && break
 done
 
 case $status in
