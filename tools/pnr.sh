@@ -44,9 +44,10 @@ if ! nice -n 10 gatesyn --top "$unit" "${params[@]}" "${lib_args[@]}" "${dont_us
 fi
 grep -F '[FLOW-040]' "$synth_dir/$unit.log" || true
 
-# Stock flow on the router binary, resets timed from placement on
+# Stock flow on the router binary, resets timed from placement on. The flow's make must not
+# inherit the jobs, -k or variables of a calling make (make pnr PNR_JOBS=4), which break its order.
 set +e
-nice -n 10 make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES nice -n 10 make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
   DESIGN_NAME="$unit" WORK_HOME="$(realpath "$out_dir")/flow" \
   SYNTH_NETLIST_FILES="$(realpath "$synth_dir/$unit.v")" \
   OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES="$cores" BM_TIME_RESET=1 \
