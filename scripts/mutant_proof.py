@@ -19,7 +19,7 @@ row_id = sys.argv[1]
 
 MACROS = [
     "fakeram_256x128", "fakeram_256x64", "fakeram7_128x64", "fakeram7_64x256", "fakeram7_256x256",
-    "fakeregfile_128x64", "fakeregfile_64x64", "fakeregfile_32x46",
+    "fakeregfile_64x64", "fakeregfile_32x46",
 ]
 MACRO_OUTPUTS = "rd_out,rdata_out"
 MACRO_INPUTS = "clk,ce_in,we_in,addr_in,wd_in,rclk,ren_in,raddr_in,wclk,wen_in,waddr_in,wdata_in,wmask_in"
