@@ -40,6 +40,8 @@
 #define BM_STATUS_CHANGING_MASK    0x00000008u
 #define BM_STATUS_IDLE_SHIFT       4u
 #define BM_STATUS_IDLE_MASK        0x00000010u
+#define BM_STATUS_WIPING_SHIFT     5u
+#define BM_STATUS_WIPING_MASK      0x00000020u
 
 /* STATUS.MODE values */
 #define BM_MODE_BYPASS    0u

@@ -32,6 +32,8 @@ module bm_ctrl
     input  logic trk_ctrl_idle_i,
     input  logic eng_ctrl_idle_i,
     output logic ctrl_flush_o,
+    output logic ctrl_trk_wipe_o,
+    input  logic trk_ctrl_wiping_i,
 
     output logic     ctrl_pad_key_load_o,
     output aes_key_t ctrl_pad_key_o,
@@ -53,6 +55,7 @@ module bm_ctrl
   logic [1:0] mode_regs_mode;
   logic keys_ready;
   logic mode_changing;
+  logic mode_regs_wiping;
   logic mode_regs_ctrl_open;
   logic mode_regs_config_open;
   logic [3:0] mode_regs_refuse_reason;
@@ -96,6 +99,7 @@ module bm_ctrl
       .mode_regs_mode_i          (mode_regs_mode),
       .mode_regs_keys_ready_i    (keys_ready),
       .mode_regs_changing_i      (mode_changing),
+      .mode_regs_wiping_i        (mode_regs_wiping),
       .mode_regs_ctrl_open_i     (mode_regs_ctrl_open),
       .mode_regs_config_open_i   (mode_regs_config_open),
       .mode_regs_refuse_reason_i (mode_regs_refuse_reason),
@@ -133,6 +137,7 @@ module bm_ctrl
       .mode_regs_mode_o         (mode_regs_mode),
       .mode_regs_keys_ready_o   (keys_ready),
       .mode_regs_changing_o     (mode_changing),
+      .mode_regs_wiping_o       (mode_regs_wiping),
       .mode_regs_ctrl_open_o    (mode_regs_ctrl_open),
       .mode_regs_config_open_o  (mode_regs_config_open),
       .mode_regs_refuse_reason_o(mode_regs_refuse_reason),
@@ -152,6 +157,8 @@ module bm_ctrl
       .trk_ctrl_idle_i          (trk_ctrl_idle_i),
       .eng_ctrl_idle_i          (eng_ctrl_idle_i),
       .ctrl_flush_o             (ctrl_flush_o),
+      .ctrl_trk_wipe_o          (ctrl_trk_wipe_o),
+      .trk_ctrl_wiping_i        (trk_ctrl_wiping_i),
       .ctrl_pad_key_load_o      (ctrl_pad_key_load_o),
       .ctrl_pad_key_o           (ctrl_pad_key_o),
       .ctrl_mac_key_load_o      (ctrl_mac_key_load_o),

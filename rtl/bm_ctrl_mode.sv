@@ -20,6 +20,7 @@ module bm_ctrl_mode
     output logic [1:0] mode_regs_mode_o,
     output logic       mode_regs_keys_ready_o,
     output logic       mode_regs_changing_o,
+    output logic       mode_regs_wiping_o,
     output logic       mode_regs_ctrl_open_o,
     output logic       mode_regs_config_open_o,
     output logic [3:0] mode_regs_refuse_reason_o,
@@ -41,6 +42,8 @@ module bm_ctrl_mode
     input  logic     trk_ctrl_idle_i,
     input  logic     eng_ctrl_idle_i,
     output logic     ctrl_flush_o,
+    output logic     ctrl_trk_wipe_o,
+    input  logic     trk_ctrl_wiping_i,
     output logic     ctrl_pad_key_load_o,
     output aes_key_t ctrl_pad_key_o,
     output logic     ctrl_mac_key_load_o,
@@ -76,8 +79,10 @@ module bm_ctrl_mode
     MODE_PROTECTED,
     MODE_LEAVE_SETTLE,
     MODE_LEAVE_DRAIN,
+    MODE_LEAVE_WIPE,
     MODE_FAIL_SETTLE,
     MODE_FAIL_DRAIN,
+    MODE_FAIL_WIPE,
     MODE_FAIL
   } mode_state_e;
 
@@ -127,6 +132,8 @@ module bm_ctrl_mode
   logic enable_granted;
   logic enter_done;
   logic leave_flush;
+  logic leave_done;
+  logic wipe_done;
 
   logic fail_sync;
   logic fail_sync_q;
@@ -364,6 +371,11 @@ module bm_ctrl_mode
   assign leave_flush = mode_state_q == MODE_LEAVE_DRAIN && trk_ctrl_idle_i && eng_ctrl_idle_i;
   assign fail_flush  = mode_state_q == MODE_FAIL_DRAIN && trk_ctrl_idle_i && eng_ctrl_idle_i;
 
+  // The tracker wipes its buffers after every flush. Its busy flag is set from the cycle after
+  // the flush, which is the first wipe cycle, so a wipe state can sample it at once.
+  assign leave_done  = mode_state_q == MODE_LEAVE_WIPE && !trk_ctrl_wiping_i;
+  assign wipe_done   = mode_state_q inside {MODE_LEAVE_WIPE, MODE_FAIL_WIPE} && !trk_ctrl_wiping_i;
+
   always_comb begin
     mode_state_next = mode_state_q;
     unique case (mode_state_q)
@@ -373,9 +385,11 @@ module bm_ctrl_mode
       MODE_ENTER_DRAIN: if (enter_done) mode_state_next = MODE_PROTECTED;
       MODE_PROTECTED: if (disable_request) mode_state_next = MODE_LEAVE_SETTLE;
       MODE_LEAVE_SETTLE: mode_state_next = MODE_LEAVE_DRAIN;
-      MODE_LEAVE_DRAIN: if (leave_flush) mode_state_next = MODE_BYPASS;
+      MODE_LEAVE_DRAIN: if (leave_flush) mode_state_next = MODE_LEAVE_WIPE;
+      MODE_LEAVE_WIPE: if (wipe_done) mode_state_next = MODE_BYPASS;
       MODE_FAIL_SETTLE: mode_state_next = MODE_FAIL_DRAIN;
-      MODE_FAIL_DRAIN: if (fail_flush) mode_state_next = MODE_FAIL;
+      MODE_FAIL_DRAIN: if (fail_flush) mode_state_next = MODE_FAIL_WIPE;
+      MODE_FAIL_WIPE: if (wipe_done) mode_state_next = MODE_FAIL;
       MODE_FAIL: mode_state_next = MODE_FAIL;
       default: mode_state_next = MODE_BYPASS;
     endcase
@@ -393,7 +407,7 @@ module bm_ctrl_mode
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_protect_q <= 1'b0;
-    end else if (enter_done || leave_flush) begin
+    end else if (enter_done || leave_done) begin
       cfg_protect_q <= enter_done;
     end
   end
@@ -411,7 +425,8 @@ module bm_ctrl_mode
   assign mode_regs_config_open_o = mode_state_q == MODE_BYPASS;
   assign mode_regs_refuse_reason_o = refuse_reason_q;
   assign mode_regs_refused_o = enable_refused;
-  assign mode_regs_done_o = enter_done || leave_flush;
+  assign mode_regs_wiping_o = mode_state_q inside {MODE_LEAVE_WIPE, MODE_FAIL_WIPE};
+  assign mode_regs_done_o = enter_done || leave_done;
   assign mode_regs_key_loaded_o = key_state_q == KEY_EXPAND && key_state_next == KEY_READY;
   assign mode_regs_fail_entered_o = fail_start;
   assign mode_regs_fail_input_o = fail_sync && !fail_sync_q;
@@ -422,6 +437,7 @@ module bm_ctrl_mode
 
   assign ctrl_trk_accept_o = active_i && !mode_changing;
   assign ctrl_flush_o = leave_flush || fail_flush;
+  assign ctrl_trk_wipe_o = leave_flush || fail_flush;
   assign ctrl_zeroize_o = leave_flush || mode_state_q == MODE_FAIL_SETTLE;
 
   assign ctrl_pad_key_load_o = key_state_q == KEY_LOAD;

@@ -23,6 +23,7 @@ module bm_ctrl_regs
     input  logic [              1:0] mode_regs_mode_i,
     input  logic                     mode_regs_keys_ready_i,
     input  logic                     mode_regs_changing_i,
+    input  logic                     mode_regs_wiping_i,
     input  logic                     mode_regs_ctrl_open_i,
     input  logic                     mode_regs_config_open_i,
     input  logic [              3:0] mode_regs_refuse_reason_i,
@@ -193,6 +194,7 @@ module bm_ctrl_regs
         apb_read_data[2]   = mode_regs_keys_ready_i;
         apb_read_data[3]   = mode_regs_changing_i;
         apb_read_data[4]   = status_idle;
+        apb_read_data[5]   = mode_regs_wiping_i;
       end
       REG_EVENTS: begin
         apb_read_data[NUM_EVENTS-1:0] = events_q;

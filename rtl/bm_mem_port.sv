@@ -515,11 +515,19 @@ module bm_mem_port
     end
   end
 
+  // The last flag is reset so that it is known from the first cycle, not only with valid
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_last_q <= 1'b0;
+    end else if (w_take) begin
+      w_last_q <= w_source_last;
+    end
+  end
+
   always_ff @(posedge clk_gated) begin
     if (w_take) begin
       w_data_q <= w_source_data;
       w_strb_q <= w_source_strb;
-      w_last_q <= w_source_last;
     end
   end
 

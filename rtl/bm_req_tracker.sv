@@ -53,6 +53,8 @@ module bm_req_tracker
     input  cfg_t                           cfg_i,
     input  logic                           ctrl_trk_accept_i,
     output logic                           trk_ctrl_idle_o,
+    input  logic                           ctrl_trk_wipe_i,
+    output logic                           trk_ctrl_wiping_o,
     // counter manager
     output logic                           trk_ctr_valid_o,
     output ctr_req_t                       trk_ctr_req_o,
@@ -119,6 +121,8 @@ module bm_req_tracker
 
   localparam int unsigned SIDE_READ = 0;
   localparam int unsigned SIDE_WRITE = 1;
+  localparam int unsigned WIPE_ROWS = (NUM_READ_TRACKERS > NUM_WRITE_TRACKERS ?
+      NUM_READ_TRACKERS : NUM_WRITE_TRACKERS) * BEATS_PER_LINE;
 
   function automatic logic is_read_slot(chk_slot_t slot);
     return slot < CHK_SLOT_W'(CHK_SLOT_WRITE_BASE);
@@ -140,6 +144,37 @@ module bm_req_tracker
       .test_enable_i(1'b0),
       .clk_o        (clk_gated)
   );
+
+  // Held configuration
+
+  trk_cfg_t trk_cfg;
+
+  bm_trk_cfg u_cfg (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .cfg_i    (cfg_i),
+      .trk_cfg_o(trk_cfg)
+  );
+
+  // Buffer wipe. After a flush every row of the data, pad and write buffers is written with
+  // zeros, one row of each buffer a cycle, while no request is in flight.
+  logic wipe_active_q;
+  logic [WIPE_ROW_W-1:0] wipe_row_q;
+  logic wipe_last;
+
+  assign wipe_last = wipe_row_q == WIPE_ROW_W'(WIPE_ROWS - 1);
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wipe_active_q <= 1'b0;
+      wipe_row_q <= '0;
+    end else if (ctrl_trk_wipe_i || wipe_active_q) begin
+      wipe_active_q <= ctrl_trk_wipe_i || !wipe_last;
+      wipe_row_q <= ctrl_trk_wipe_i ? '0 : wipe_row_q + 1'b1;
+    end
+  end
+
+  assign trk_ctrl_wiping_o = wipe_active_q;
 
   // Intake
 
@@ -200,7 +235,7 @@ module bm_req_tracker
       .s_axi_arcache_i      (s_axi_arcache_i),
       .s_axi_arprot_i       (s_axi_arprot_i),
       .s_axi_arqos_i        (s_axi_arqos_i),
-      .cfg_i                (cfg_i),
+      .cfg_i                (trk_cfg),
       .ctrl_trk_accept_i    (ctrl_trk_accept_i),
       .rd_free_i            (rd_free),
       .rd_active_line_i     (rd_active_line),
@@ -247,6 +282,8 @@ module bm_req_tracker
   chk_slot_t tag_slot[2];
   tag_t tag_value[2];
   logic rd_ar_valid;
+  logic ar_out_free;
+  logic rd_ar_offer;
   dn_ar_t rd_ar;
   logic wr_ar_valid;
   dn_ar_t wr_ar;
@@ -258,7 +295,9 @@ module bm_req_tracker
   ) u_read (
       .clk_i(clk_gated),
       .rst_ni(rst_ni),
-      .cfg_i(cfg_i),
+      .cfg_i(trk_cfg),
+      .wipe_valid_i(wipe_active_q),
+      .wipe_row_i(wipe_row_q),
       .rd_alloc_valid_i(rd_alloc_valid),
       .rd_alloc_slot_i(rd_alloc_slot),
       .rd_alloc_req_i(rd_alloc_req),
@@ -308,8 +347,9 @@ module bm_req_tracker
       )),
       .cache_rd_rsp_i(cache_trk_rsp_i),
       .rd_mem_ar_valid_o(rd_ar_valid),
+      .rd_mem_ar_offer_o(rd_ar_offer),
       .rd_mem_ar_o(rd_ar),
-      .mem_rd_ar_ready_i(mem_trk_ar_ready_i),
+      .mem_rd_ar_ready_i(ar_out_free),
       .mem_data_r_valid_i(mem_data_r_valid_i),
       .mem_data_r_i(mem_data_r_i),
       .trk_mem_pass_rready_o(trk_mem_pass_rready_o),
@@ -326,7 +366,9 @@ module bm_req_tracker
   bm_trk_write u_write (
       .clk_i(clk_gated),
       .rst_ni(rst_ni),
-      .cfg_i(cfg_i),
+      .cfg_i(trk_cfg),
+      .wipe_valid_i(wipe_active_q),
+      .wipe_row_i(wipe_row_q),
       .s_axi_wvalid_i(s_axi_wvalid_i),
       .s_axi_wready_o(s_axi_wready_o),
       .s_axi_wdata_i(s_axi_wdata_i),
@@ -381,7 +423,7 @@ module bm_req_tracker
       .cache_wr_rsp_i(cache_trk_rsp_i),
       .wr_mem_ar_valid_o(wr_ar_valid),
       .wr_mem_ar_o(wr_ar),
-      .mem_wr_ar_ready_i(mem_trk_ar_ready_i && !rd_ar_valid),
+      .mem_wr_ar_ready_i(ar_out_free && !rd_ar_offer),
       .mem_data_r_valid_i(mem_data_r_valid_i),
       .mem_data_r_i(mem_data_r_i),
       .trk_mem_aw_valid_o(trk_mem_aw_valid_o),
@@ -507,9 +549,34 @@ module bm_req_tracker
   assign trk_mac_tag_slot_o = tag_valid[SIDE_READ] ? tag_slot[SIDE_READ] : tag_slot[SIDE_WRITE];
   assign trk_mac_tag_o = tag_valid[SIDE_READ] ? tag_value[SIDE_READ] : tag_value[SIDE_WRITE];
 
-  // Data reads: the read side's fast path first, then old-line reads of partial writes
-  assign trk_mem_ar_valid_o = rd_ar_valid || wr_ar_valid;
-  assign trk_mem_ar_o = rd_ar_valid ? rd_ar : wr_ar;
+  // Data reads: the read side's fast path first, then old-line reads of partial writes. Both
+  // leave through one output register, so the upstream AR reaches the memory port a cycle after
+  // its handshake and no path runs from a port of the unit to another.
+  logic   ar_out_load;
+  logic   ar_out_data_load;
+  logic   ar_out_valid_q;
+  dn_ar_t ar_out_q;
+
+  assign ar_out_free = !ar_out_valid_q || mem_trk_ar_ready_i;
+  assign ar_out_load = ar_out_free && (rd_ar_valid || (wr_ar_valid && !rd_ar_offer));
+  assign ar_out_data_load = ar_out_free && (rd_ar_offer || wr_ar_valid);
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_out_valid_q <= 1'b0;
+    end else if (ar_out_load || (ar_out_valid_q && mem_trk_ar_ready_i)) begin
+      ar_out_valid_q <= ar_out_load;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (ar_out_data_load) begin
+      ar_out_q <= rd_ar_offer ? rd_ar : wr_ar;
+    end
+  end
+
+  assign trk_mem_ar_valid_o = ar_out_valid_q;
+  assign trk_mem_ar_o = ar_out_q;
 
   // Fault events. The upstream ID of every slot and the class of every write are kept from
   // allocation, and the line address comes from the side that owns the slot. A tag mismatch wins
@@ -610,13 +677,16 @@ module bm_req_tracker
   assign trk_ctrl_idle_o = rd_idle && (&wr_free) && !wr_alloc_valid;
 
   // The B of a freed write tracker and the requests that a fail left behind still wait in their
-  // output registers, so every valid output keeps the clock running until it is taken. Pads and
+  // output registers, so every valid output keeps the clock running until it is taken. A ciphertext
+  // beat on its way to the MAC engine belongs to a busy write tracker, and its valid, which the
+  // fail bit gates, is left out to keep the control port off the clock gate. Pads and
   // check results of the sequencer's slots are broadcast here too, and they do not wake the unit.
   assign clock_enable = s_axi_arvalid_i || s_axi_awvalid_i || s_axi_wvalid_i || intake_load
+      || ctrl_trk_wipe_i || wipe_active_q
       || !trk_ctrl_idle_o || s_axi_bvalid_o || ctr_trk_valid_i || own_pad || own_result
       || mac_trk_gen_valid_i || cache_trk_rsp_valid_i
       || mem_data_r_valid_i || mem_trk_b_valid_i || trk_ctr_valid_o || trk_pad_valid_o
-      || trk_mac_open_valid_o || trk_mac_mask_valid_o || trk_mac_tag_valid_o || trk_mac_gen_valid_o
+      || trk_mac_open_valid_o || trk_mac_mask_valid_o || trk_mac_tag_valid_o
       || trk_cache_req_valid_o || trk_mem_ar_valid_o || trk_mem_aw_valid_o || trk_mem_w_valid_o
       || (share_hold != '0) || fault_valid_q || page_busy_q || trk_seq_ovf_valid_o;
 

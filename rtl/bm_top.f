@@ -34,13 +34,16 @@ rtl/bm_reenc_seq_pick.sv
 rtl/bm_reenc_seq_slot.sv
 rtl/bm_reenc_seq.sv
 rtl/bm_mem_port.sv
+rtl/bm_trk_cfg.sv
 rtl/bm_trk_pick.sv
 rtl/bm_trk_intake.sv
 rtl/bm_trk_read_service.sv
+rtl/bm_trk_read_issue.sv
 rtl/bm_trk_read.sv
 rtl/bm_trk_rresp.sv
 rtl/bm_trk_wdata.sv
 rtl/bm_trk_write_service.sv
+rtl/bm_trk_write_slot.sv
 rtl/bm_trk_write.sv
 rtl/bm_req_tracker.sv
 rtl/bm_ctrl_regs.sv

@@ -122,6 +122,8 @@ module bm_top
   logic trk_ctrl_idle;
   logic eng_ctrl_idle;
   logic ctrl_flush;
+  logic ctrl_trk_wipe;
+  logic trk_ctrl_wiping;
   logic ctrl_pad_key_load;
   aes_key_t ctrl_pad_key;
   logic ctrl_mac_key_load;
@@ -321,6 +323,8 @@ module bm_top
       .trk_ctrl_idle_i     (trk_ctrl_idle),
       .eng_ctrl_idle_i     (eng_ctrl_idle),
       .ctrl_flush_o        (ctrl_flush),
+      .ctrl_trk_wipe_o     (ctrl_trk_wipe),
+      .trk_ctrl_wiping_i   (trk_ctrl_wiping),
       .ctrl_pad_key_load_o (ctrl_pad_key_load),
       .ctrl_pad_key_o      (ctrl_pad_key),
       .ctrl_mac_key_load_o (ctrl_mac_key_load),
@@ -409,6 +413,8 @@ module bm_top
       .cfg_i                 (ctrl_cfg),
       .ctrl_trk_accept_i     (ctrl_trk_accept),
       .trk_ctrl_idle_o       (trk_ctrl_idle),
+      .ctrl_trk_wipe_i       (ctrl_trk_wipe),
+      .trk_ctrl_wiping_o     (trk_ctrl_wiping),
       .trk_ctrl_fault_valid_o(trk_ctrl_fault_valid),
       .trk_ctrl_fault_o      (trk_ctrl_fault),
       .trk_ctrl_decrypted_lines_o(trk_ctrl_decrypted_lines),

@@ -33,7 +33,7 @@ module bm_trk_intake
     input  logic       [                   3:0] s_axi_arcache_i,
     input  logic       [                   2:0] s_axi_arprot_i,
     input  logic       [                   3:0] s_axi_arqos_i,
-    input  cfg_t                                cfg_i,
+    input  trk_cfg_t                            cfg_i,
     input  logic                                ctrl_trk_accept_i,
     // tracker state of both sides
     input  logic       [ MAX_READ_TRACKERS-1:0] rd_free_i,
@@ -68,52 +68,8 @@ module bm_trk_intake
     {(MAX_READ_TRACKERS - NUM_READ_TRACKERS) {1'b0}}, {NUM_READ_TRACKERS{1'b1}}
   };
 
-  // Region decode
-
-  logic [AXI_ADDR_W-1:0] region_mask;
-  logic meta_end_valid_q;
-  line_addr_t meta_end_line_q;
-  line_addr_t meta_end_line;
-  line_addr_t meta_base_line;
-
-  assign region_mask = {AXI_ADDR_W{1'b1}} << cfg_i.region_log2;
-  assign meta_base_line = cfg_i.meta_base[AXI_ADDR_W-1:LINE_OFFSET_W];
-
-  // The metadata area ends after the last tree level below the root, which holds 2, 4 or 8
-  // nodes depending on the region size.
-  always_comb begin
-    line_addr_t last_level_nodes;
-    case (cfg_i.region_log2)
-      6'd27, 6'd30, 6'd33: last_level_nodes = LINE_ADDR_W'(8);
-      6'd28, 6'd31, 6'd34: last_level_nodes = LINE_ADDR_W'(2);
-      default: last_level_nodes = LINE_ADDR_W'(4);
-    endcase
-    meta_end_line = last_level_nodes;
-    for (int level = 1; level < TREE_DEPTH_MAX; level++) begin
-      if (cfg_i.tree_depth == TREE_LEVEL_W'(level + 1)) begin
-        meta_end_line = cfg_i.tree_base_line[level] + last_level_nodes;
-      end
-    end
-  end
-
-  // The end of the metadata area is held from the enable on, so the AR path only compares.
-  logic meta_end_load;
-
-  assign meta_end_load = cfg_i.protect != meta_end_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      meta_end_valid_q <= 1'b0;
-    end else if (meta_end_load) begin
-      meta_end_valid_q <= cfg_i.protect;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cfg_i.protect && !meta_end_valid_q) begin
-      meta_end_line_q <= meta_end_line;
-    end
-  end
+  // Region decode. A request accepted in the first fail cycle is still classified in the old
+  // mode, and the trackers then answer it as a request in flight at the fail.
 
   function automatic trk_kind_e classify(logic [AXI_ADDR_W-1:0] addr, logic [AXI_LEN_W-1:0] len,
                                          logic [AXI_SIZE_W-1:0] size, logic [1:0] burst);
@@ -121,9 +77,9 @@ module bm_trk_intake
     logic in_meta;
     line_addr_t line;
     line = addr[AXI_ADDR_W-1:LINE_OFFSET_W];
-    in_region = ((addr ^ cfg_i.region_base) & region_mask) == '0;
-    in_meta = (line >= meta_base_line) && (line < meta_end_line_q);
-    if (cfg_i.fail) begin
+    in_region = ((addr ^ cfg_i.region_base) & cfg_i.region_mask) == '0;
+    in_meta = (line >= cfg_i.meta_base_line) && (line < cfg_i.meta_end_line);
+    if (cfg_i.fail_held) begin
       return in_region ? TRK_REFUSED : TRK_PASS;
     end
     if (!cfg_i.protect) begin
@@ -211,11 +167,9 @@ module bm_trk_intake
 
   // Registered ready: a tracker stays free for the next cycle. Frees of this cycle only count
   // from the next one on. The ready flops load only on a change, and that change also opens the
-  // unit clock gate, so a new accept or region setting still reaches them while the unit idles.
-  assign arready_next = ctrl_trk_accept_i && (meta_end_valid_q || !cfg_i.protect)
-      && |(rd_usable & ~rd_take);
-  assign awready_next = ctrl_trk_accept_i && (meta_end_valid_q || !cfg_i.protect)
-      && |(wr_free_i & ~wr_take);
+  // unit clock gate, so a new accept still reaches them while the unit idles.
+  assign arready_next = ctrl_trk_accept_i && |(rd_usable & ~rd_take);
+  assign awready_next = ctrl_trk_accept_i && |(wr_free_i & ~wr_take);
   assign ready_load = (arready_next != arready_q) || (awready_next != awready_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,10 +243,9 @@ module bm_trk_intake
       && !(tail_done && (rd_done_id_i == s_axi_arid_i));
   assign rd_alloc_pred_slot_o = tail_slot_q[s_axi_arid_i];
 
-  assign intake_load_o = meta_end_load || ready_load || ar_fire || tail_done;
+  assign intake_load_o = ready_load || ar_fire || tail_done;
 
   logic unused_intake;
-  assign unused_intake = ^{cfg_i.mac_base_line, cfg_i.ctr_base_line,
-                           cfg_i.meta_base[LINE_OFFSET_W-1:0], cfg_i.tree_base_line[1]};
+  assign unused_intake = ^{cfg_i.fail, cfg_i.region_line_mask, cfg_i.mac_base_line};
 
 endmodule

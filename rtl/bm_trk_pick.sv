@@ -1,8 +1,10 @@
 // Round-robin choice among trackers into one registered request
 module bm_trk_pick #(
-    parameter  int unsigned NUM_SLOTS = 16,
-    parameter  int unsigned WIDTH     = 8,
-    localparam int unsigned SLOT_W    = $clog2(NUM_SLOTS)
+    parameter  int unsigned NUM_SLOTS     = 16,
+    parameter  int unsigned WIDTH         = 8,
+    // reset the payload register too, for a request that leaves the block
+    parameter  bit          RESET_PAYLOAD = 1'b0,
+    localparam int unsigned SLOT_W        = $clog2(NUM_SLOTS)
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -51,7 +53,22 @@ module bm_trk_pick #(
   always_ff @(posedge clk_i) begin
     if (load) begin
       out_slot_q <= grant_index;
-      out_payload_q <= payload_i[grant_index];
+    end
+  end
+
+  if (RESET_PAYLOAD) begin : g_payload_reset
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_payload_q <= '0;
+      end else if (load) begin
+        out_payload_q <= payload_i[grant_index];
+      end
+    end
+  end else begin : g_payload
+    always_ff @(posedge clk_i) begin
+      if (load) begin
+        out_payload_q <= payload_i[grant_index];
+      end
     end
   end
 

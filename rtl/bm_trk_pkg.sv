@@ -7,6 +7,9 @@ package bm_trk_pkg;
   localparam int unsigned DEP_WRITE_BASE = MAX_READ_TRACKERS;
 
   typedef logic [DEP_W-1:0] trk_dep_t;
+
+  // Rows of the largest buffer, the read buffers at full size
+  localparam int unsigned WIPE_ROW_W = $clog2(MAX_READ_TRACKERS * BEATS_PER_LINE);
   typedef logic [BEATS_PER_LINE-1:0] beat_mask_t;
 
   typedef enum logic [1:0] {
@@ -14,6 +17,61 @@ package bm_trk_pkg;
     TRK_PASS      = 2'd1,
     TRK_REFUSED   = 2'd2
   } trk_kind_e;
+
+  // Configuration as the trackers see it. The fail bit comes straight from control, the other
+  // fields from registers of the tracker that follow the configuration.
+  typedef struct packed {
+    logic protect;
+    logic fail;
+    logic fail_held;
+    logic [AXI_ADDR_W-1:0] region_base;
+    logic [AXI_ADDR_W-1:0] region_mask;
+    line_addr_t region_line_mask;
+    line_addr_t meta_base_line;
+    line_addr_t meta_end_line;
+    line_addr_t mac_base_line;
+  } trk_cfg_t;
+
+  // State of one write tracker
+  typedef enum logic [4:0] {
+    SLOT_FREE    = 5'd0,
+    SLOT_REFUSED = 5'd1,
+    SLOT_PASS    = 5'd2,
+    SLOT_WAIT    = 5'd3,
+    SLOT_LOOKUP  = 5'd4,
+    SLOT_OPEN    = 5'd5,
+    SLOT_OLD     = 5'd6,
+    SLOT_ZERO    = 5'd7,
+    SLOT_INCR    = 5'd8,
+    SLOT_PADS    = 5'd9,
+    SLOT_CIPHER  = 5'd10,
+    SLOT_GEN     = 5'd11,
+    SLOT_TAG     = 5'd12,
+    SLOT_AW      = 5'd13,
+    SLOT_DOWN    = 5'd14,
+    SLOT_RESP    = 5'd15,
+    SLOT_DROP    = 5'd16,
+    SLOT_OVF     = 5'd17
+  } slot_state_e;
+
+  // Progress of a write tracker's request in its current state and of its old-line check
+  typedef struct packed {
+    logic sent;
+    logic stale;
+    logic mask_sent;
+    logic tag_sent;
+    logic ar_sent;
+    logic r_done;
+    logic r_ok;
+    logic tag_done;
+    logic tag_ok;
+    logic result_done;
+    logic match;
+    logic pads_asked;
+    beat_mask_t pad_need;
+    beat_mask_t pad_want;
+    beat_mask_t pad_got;
+  } slot_flags_t;
 
   // One accepted AR or AW as the trackers keep it
   typedef struct packed {

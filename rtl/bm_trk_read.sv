@@ -14,7 +14,9 @@ module bm_trk_read
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
-    input  cfg_t                                  cfg_i,
+    input  trk_cfg_t                              cfg_i,
+    input  logic                                  wipe_valid_i,
+    input  logic         [        WIPE_ROW_W-1:0] wipe_row_i,
     // allocation
     input  logic                                  rd_alloc_valid_i,
     input  logic         [       READ_SLOT_W-1:0] rd_alloc_slot_i,
@@ -70,6 +72,8 @@ module bm_trk_read
     input  meta_rsp_t                             cache_rd_rsp_i,
     // memory port
     output logic                                  rd_mem_ar_valid_o,
+    // an address is on rd_mem_ar_o, valid or withheld by the fail state
+    output logic                                  rd_mem_ar_offer_o,
     output dn_ar_t                                rd_mem_ar_o,
     input  logic                                  mem_rd_ar_ready_i,
     input  logic                                  mem_data_r_valid_i,
@@ -85,44 +89,7 @@ module bm_trk_read
 );
 
   localparam int unsigned N = NUM_READ_TRACKERS;
-  localparam int unsigned INDEX_W = $clog2(N);
 
-  // Protected data reads always fetch the whole line
-  localparam logic [AXI_LEN_W-1:0] LINE_LEN = AXI_LEN_W'(BEATS_PER_LINE - 1);
-  localparam logic [AXI_SIZE_W-1:0] LINE_SIZE = AXI_SIZE_W'($clog2(AXI_STRB_W));
-  localparam logic [3:0] DATA_CACHE = 4'b0010;
-
-
-  // The beat mask of the request only matters for pads
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic dn_ar_t data_ar(logic [READ_SLOT_W-1:0] slot, trk_req_t req);
-    dn_ar_t ar;
-    ar.slot = CHK_SLOT_W'(slot);
-    ar.id   = req.id;
-    if (req.kind == TRK_PASS) begin
-      ar.pass  = 1'b1;
-      ar.addr  = req.addr;
-      ar.len   = req.len;
-      ar.size  = req.size;
-      ar.burst = req.burst;
-      ar.lock  = req.lock;
-      ar.cache = req.cache;
-      ar.prot  = req.prot;
-      ar.qos   = req.qos;
-    end else begin
-      ar.pass  = 1'b0;
-      ar.addr  = {req.addr[AXI_ADDR_W-1:LINE_OFFSET_W], LINE_OFFSET_W'(0)};
-      ar.len   = LINE_LEN;
-      ar.size  = LINE_SIZE;
-      ar.burst = AXI_BURST_INCR;
-      ar.lock  = 1'b0;
-      ar.cache = DATA_CACHE;
-      ar.prot  = '0;
-      ar.qos   = '0;
-    end
-    return ar;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Tracker state
   logic [N-1:0] valid_q;
@@ -211,59 +178,36 @@ module bm_trk_read
 
   // Data reads
 
-  logic fast_valid;
   logic fast_taken;
-  logic [N-1:0] ar_req;
-  logic ar_arb_valid;
-  logic [INDEX_W-1:0] ar_index;
-  logic [N-1:0] ar_grant;
-  logic ar_taken;
 
-  // A read without a dependency goes to the memory port in its own handshake cycle. If the
-  // port is busy with an engine read just then, the tracker issues it later like any other.
-  logic alloc_blocked;
-
-  assign alloc_blocked = seq_trk_block_valid_i
-      && (rd_alloc_req_i.addr[AXI_ADDR_W-1:PAGE_OFFSET_W] == seq_trk_block_page_i);
-
-  always_comb begin
-    fast_valid = 1'b0;
-    if (rd_alloc_valid_i) begin
-      case (rd_alloc_req_i.kind)
-        TRK_PROTECTED: fast_valid = (rd_alloc_dep_i == '0) && !cfg_i.fail && !alloc_blocked;
-        TRK_PASS: fast_valid = !rd_alloc_pred_valid_i;
-        default: fast_valid = 1'b0;
-      endcase
-    end
-  end
-
-  assign fast_taken = fast_valid && mem_rd_ar_ready_i;
-
-  for (genvar s = 0; s < N; s++) begin : g_ar_req
-    assign ar_req[s] = valid_q[s] && ar_todo_q[s]
-        && (is_protected[s] ? dep_clear[s] && !cfg_i.fail && !held[s] && !redo_q[s]
-        : !wait_pred_q[s]);
-  end
-
-  bm_rr_arb #(
-      .NUM_REQS(N)
-  ) u_ar_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (ar_req),
-      .advance_i    (ar_taken),
-      .grant_o      (ar_grant),
-      .grant_index_o(ar_index),
-      .grant_valid_o(ar_arb_valid)
-  );
-
-  assign ar_taken = ar_arb_valid && !fast_valid && mem_rd_ar_ready_i;
-  assign ar_hit = ar_taken ? ar_grant : '0;
-  assign rd_mem_ar_valid_o = fast_valid || ar_arb_valid;
-  assign rd_mem_ar_o = fast_valid ? data_ar(
-      rd_alloc_slot_i, rd_alloc_req_i
-  ) : data_ar(
-      READ_SLOT_W'(ar_index), req_q[ar_index]
+  bm_trk_read_issue #(
+      .NUM_READ_TRACKERS(N)
+  ) u_issue (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cfg_fail_i           (cfg_i.fail),
+      .cfg_fail_held_i      (cfg_i.fail_held),
+      .seq_trk_block_valid_i(seq_trk_block_valid_i),
+      .seq_trk_block_page_i (seq_trk_block_page_i),
+      .rd_alloc_valid_i     (rd_alloc_valid_i),
+      .rd_alloc_slot_i      (rd_alloc_slot_i),
+      .rd_alloc_req_i       (rd_alloc_req_i),
+      .rd_alloc_dep_i       (rd_alloc_dep_i),
+      .rd_alloc_pred_valid_i(rd_alloc_pred_valid_i),
+      .valid_i              (valid_q),
+      .ar_todo_i            (ar_todo_q),
+      .protected_i          (is_protected),
+      .dep_clear_i          (dep_clear),
+      .held_i               (held),
+      .redo_i               (redo_q),
+      .wait_pred_i          (wait_pred_q),
+      .req_i                (req_q),
+      .fast_taken_o         (fast_taken),
+      .ar_hit_o             (ar_hit),
+      .rd_mem_ar_valid_o    (rd_mem_ar_valid_o),
+      .rd_mem_ar_offer_o    (rd_mem_ar_offer_o),
+      .rd_mem_ar_o          (rd_mem_ar_o),
+      .mem_rd_ar_ready_i    (mem_rd_ar_ready_i)
   );
 
   // Service requests
@@ -708,6 +652,8 @@ module bm_trk_read
   ) u_rresp (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .wipe_valid_i      (wipe_valid_i),
+      .wipe_row_i        (wipe_row_i),
       .ready_i           (stream_ready),
       .armed_i           (armed),
       .late_i            (late),

@@ -7,7 +7,7 @@ module bm_trk_read_service
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
-    input  cfg_t                                 cfg_i,
+    input  trk_cfg_t                             cfg_i,
     // tracker view
     input  logic                                 rd_alloc_valid_i,
     input  logic         [      READ_SLOT_W-1:0] rd_alloc_slot_i,
@@ -111,7 +111,7 @@ module bm_trk_read_service
   // The region is aligned to its size, so the offset of a line is a mask of its address. The
   // MAC-line add sits behind the pick register, off the arbitration path. The tag of line L is
   // half L[0] of word L[2:1] of its MAC line.
-  assign region_mask = ~({LINE_ADDR_W{1'b1}} << (cfg_i.region_log2 - REGION_LOG2_W'(LINE_OFFSET_W)));
+  assign region_mask = cfg_i.region_line_mask;
 
   always_comb begin
     rd_cache_req_o.op = META_OP_READ;
@@ -271,12 +271,12 @@ module bm_trk_read_service
     unused_reopen_take,
     unused_reopen_slot,
     cfg_i.fail,
+    cfg_i.fail_held,
     cfg_i.protect,
     cfg_i.region_base,
-    cfg_i.meta_base,
-    cfg_i.ctr_base_line,
-    cfg_i.tree_base_line,
-    cfg_i.tree_depth,
+    cfg_i.region_mask,
+    cfg_i.meta_base_line,
+    cfg_i.meta_end_line,
     cache_rd_rsp_i.err,
     cache_rd_rsp_i.miss
   };

@@ -14,6 +14,8 @@ module bm_trk_rresp
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
+    input  logic                               wipe_valid_i,
+    input  logic       [       WIPE_ROW_W-1:0] wipe_row_i,
     // tracker view
     input  logic       [NUM_READ_TRACKERS-1:0] ready_i,
     input  logic       [NUM_READ_TRACKERS-1:0] armed_i,
@@ -68,6 +70,12 @@ module bm_trk_rresp
     logic last;
   } rbeat_t;
 
+  typedef struct packed {
+    logic [S_ID_W-1:0] id;
+    axi_resp_e resp;
+    logic last;
+  } rbeat_head_t;
+
   function automatic logic [LINE_OFFSET_W-1:0] next_offset(
       logic [LINE_OFFSET_W-1:0] offset, logic [AXI_SIZE_W-1:0] size, axi_burst_e burst,
       logic [LINE_OFFSET_W-1:0] wrap_mask);
@@ -102,6 +110,30 @@ module bm_trk_rresp
       && (mem_data_r_i.slot < CHK_SLOT_W'(N));
   assign pad_write = pad_valid_i;
 
+  // A wipe writes zeros over both buffers. It runs only while no request is in flight, so it
+  // meets no other write.
+  logic wipe_write;
+  logic [BUF_ADDR_W-1:0] wipe_addr;
+  logic data_buf_write;
+  logic [BUF_ADDR_W-1:0] data_buf_addr;
+  logic [AXI_DATA_W-1:0] data_buf_wdata;
+  logic pad_buf_write;
+  logic [BUF_ADDR_W-1:0] pad_buf_addr;
+  logic [AXI_DATA_W-1:0] pad_buf_wdata;
+
+  if (BUF_DEPTH < 2 ** WIPE_ROW_W) begin : g_wipe_part
+    assign wipe_write = wipe_valid_i && (wipe_row_i < WIPE_ROW_W'(BUF_DEPTH));
+  end else begin : g_wipe_all
+    assign wipe_write = wipe_valid_i;
+  end
+  assign wipe_addr = BUF_ADDR_W'(wipe_row_i);
+  assign data_buf_write = data_write || wipe_write;
+  assign data_buf_addr = wipe_valid_i ? wipe_addr : {mem_data_r_i.slot[INDEX_W-1:0], mem_data_r_i.beat};
+  assign data_buf_wdata = wipe_valid_i ? '0 : mem_data_r_i.data;
+  assign pad_buf_write = pad_write || wipe_write;
+  assign pad_buf_addr = wipe_valid_i ? wipe_addr : {pad_rsp_i.dest.slot[INDEX_W-1:0], pad_rsp_i.dest.beat};
+  assign pad_buf_wdata = wipe_valid_i ? '0 : pad_rsp_i.pad;
+
   bm_ram_1r1w #(
       .DEPTH(BUF_DEPTH),
       .WIDTH(AXI_DATA_W)
@@ -110,9 +142,9 @@ module bm_trk_rresp
       .read_enable_i (buf_read),
       .read_addr_i   (buf_read_addr),
       .rdata_o       (data_rdata),
-      .write_enable_i(data_write),
-      .write_addr_i  ({mem_data_r_i.slot[INDEX_W-1:0], mem_data_r_i.beat}),
-      .wdata_i       (mem_data_r_i.data)
+      .write_enable_i(data_buf_write),
+      .write_addr_i  (data_buf_addr),
+      .wdata_i       (data_buf_wdata)
   );
 
   bm_ram_1r1w #(
@@ -123,21 +155,22 @@ module bm_trk_rresp
       .read_enable_i (buf_read),
       .read_addr_i   (buf_read_addr),
       .rdata_o       (pad_rdata),
-      .write_enable_i(pad_write),
-      .write_addr_i  ({pad_rsp_i.dest.slot[INDEX_W-1:0], pad_rsp_i.dest.beat}),
-      .wdata_i       (pad_rsp_i.pad)
+      .write_enable_i(pad_buf_write),
+      .write_addr_i  (pad_buf_addr),
+      .wdata_i       (pad_buf_wdata)
   );
 
   // Output register with a skid entry behind it
 
-  logic   out_valid_q;
-  rbeat_t out_q;
-  logic   skid_valid_q;
+  logic out_valid_q;
+  rbeat_head_t out_head_q;
+  logic [AXI_DATA_W-1:0] out_data_q;
+  logic skid_valid_q;
   rbeat_t skid_q;
-  logic   out_in_ready;
-  logic   out_in_valid;
+  logic out_in_ready;
+  logic out_in_valid;
   rbeat_t out_in;
-  logic   out_fire;
+  logic out_fire;
 
   assign out_in_ready = !skid_valid_q;
   assign out_fire = out_valid_q && s_axi_rready_i;
@@ -158,11 +191,29 @@ module bm_trk_rresp
     end
   end
 
+  // ID, response and last flag are reset, so the upstream R outputs are known from the first
+  // cycle even while RVALID is low. The data is not.
+  logic out_load_skid;
+  logic out_load_in;
+
+  assign out_load_skid = skid_valid_q && out_fire;
+  assign out_load_in   = !skid_valid_q && out_in_valid && (!out_valid_q || out_fire);
+
+  rbeat_t out_next;
+
+  assign out_next = out_load_skid ? skid_q : out_in;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_head_q <= '0;
+    end else if (out_load_skid || out_load_in) begin
+      out_head_q <= '{id: out_next.id, resp: out_next.resp, last: out_next.last};
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (skid_valid_q && out_fire) begin
-      out_q <= skid_q;
-    end else if (!skid_valid_q && out_in_valid && (!out_valid_q || out_fire)) begin
-      out_q <= out_in;
+    if (out_load_skid || out_load_in) begin
+      out_data_q <= out_next.data;
     end
   end
 
@@ -173,10 +224,10 @@ module bm_trk_rresp
   end
 
   assign s_axi_rvalid_o = out_valid_q;
-  assign s_axi_rid_o = out_q.id;
-  assign s_axi_rdata_o = out_q.data;
-  assign s_axi_rresp_o = out_q.resp;
-  assign s_axi_rlast_o = out_q.last;
+  assign s_axi_rid_o = out_head_q.id;
+  assign s_axi_rdata_o = out_data_q;
+  assign s_axi_rresp_o = out_head_q.resp;
+  assign s_axi_rlast_o = out_head_q.last;
 
   // Stage 1: buffer words in, beat out
 

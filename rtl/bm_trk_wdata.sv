@@ -10,6 +10,8 @@ module bm_trk_wdata
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
     input  logic                                   cfg_fail_i,
+    input  logic                                   wipe_valid_i,
+    input  logic          [        WIPE_ROW_W-1:0] wipe_row_i,
     // allocation, in AW order
     input  logic                                   wr_alloc_valid_i,
     input  logic          [      WRITE_SLOT_W-1:0] wr_alloc_slot_i,
@@ -387,6 +389,14 @@ module bm_trk_wdata
   logic [ROW_W-1:0] w_read_addr;
   logic [AXI_DATA_W-1:0] w_read_data;
 
+  // A wipe writes zeros over every buffer. It runs only while no request is in flight, so it
+  // meets no other write.
+  logic wipe_write;
+  logic [ROW_W-1:0] wipe_addr;
+
+  assign wipe_write = wipe_valid_i && (wipe_row_i < WIPE_ROW_W'(ROWS));
+  assign wipe_addr  = ROW_W'(wipe_row_i);
+
   bm_ram_1r1w #(
       .DEPTH(ROWS),
       .WIDTH(AXI_DATA_W)
@@ -395,9 +405,9 @@ module bm_trk_wdata
       .read_enable_i (cipher_issue),
       .read_addr_i   (cipher_read_addr),
       .rdata_o       (write_data),
-      .write_enable_i(row_write),
-      .write_addr_i  (row_addr),
-      .wdata_i       (row_data)
+      .write_enable_i(row_write || wipe_write),
+      .write_addr_i  (wipe_valid_i ? wipe_addr : row_addr),
+      .wdata_i       (wipe_valid_i ? '0 : row_data)
   );
 
   bm_ram_1r1w #(
@@ -408,9 +418,9 @@ module bm_trk_wdata
       .read_enable_i (cipher_issue),
       .read_addr_i   (cipher_read_addr),
       .rdata_o       (write_strb),
-      .write_enable_i(row_write),
-      .write_addr_i  (row_addr),
-      .wdata_i       (row_strb)
+      .write_enable_i(row_write || wipe_write),
+      .write_addr_i  (wipe_valid_i ? wipe_addr : row_addr),
+      .wdata_i       (wipe_valid_i ? '0 : row_strb)
   );
 
   // Old line, straight from the downstream R channel
@@ -425,9 +435,9 @@ module bm_trk_wdata
       .read_enable_i (cipher_issue),
       .read_addr_i   (cipher_read_addr),
       .rdata_o       (old_data),
-      .write_enable_i(old_write),
-      .write_addr_i  (old_addr),
-      .wdata_i       (mem_data_r_i.data)
+      .write_enable_i(old_write || wipe_write),
+      .write_addr_i  (wipe_valid_i ? wipe_addr : old_addr),
+      .wdata_i       (wipe_valid_i ? '0 : mem_data_r_i.data)
   );
 
   // Pads under the old counter and under the new one, kept apart because a merge needs both
@@ -442,9 +452,9 @@ module bm_trk_wdata
       .read_enable_i (cipher_issue),
       .read_addr_i   (cipher_read_addr),
       .rdata_o       (old_pad),
-      .write_enable_i(pad_write && pad_wr_rsp_i.dest.old_ctr),
-      .write_addr_i  (pad_addr),
-      .wdata_i       (pad_wr_rsp_i.pad)
+      .write_enable_i(pad_write && pad_wr_rsp_i.dest.old_ctr || wipe_write),
+      .write_addr_i  (wipe_valid_i ? wipe_addr : pad_addr),
+      .wdata_i       (wipe_valid_i ? '0 : pad_wr_rsp_i.pad)
   );
 
   bm_ram_1r1w #(
@@ -455,9 +465,9 @@ module bm_trk_wdata
       .read_enable_i (cipher_issue),
       .read_addr_i   (cipher_read_addr),
       .rdata_o       (new_pad),
-      .write_enable_i(pad_write && !pad_wr_rsp_i.dest.old_ctr),
-      .write_addr_i  (pad_addr),
-      .wdata_i       (pad_wr_rsp_i.pad)
+      .write_enable_i(pad_write && !pad_wr_rsp_i.dest.old_ctr || wipe_write),
+      .write_addr_i  (wipe_valid_i ? wipe_addr : pad_addr),
+      .wdata_i       (wipe_valid_i ? '0 : pad_wr_rsp_i.pad)
   );
 
   bm_ram_1r1w #(
@@ -468,9 +478,9 @@ module bm_trk_wdata
       .read_enable_i (w_read),
       .read_addr_i   (w_read_addr),
       .rdata_o       (w_read_data),
-      .write_enable_i(cipher_write),
-      .write_addr_i  (cipher_write_addr),
-      .wdata_i       (cipher)
+      .write_enable_i(cipher_write || wipe_write),
+      .write_addr_i  (wipe_valid_i ? wipe_addr : cipher_write_addr),
+      .wdata_i       (wipe_valid_i ? '0 : cipher)
   );
 
   // Cipher jobs

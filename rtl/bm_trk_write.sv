@@ -15,7 +15,9 @@ module bm_trk_write
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
-    input  cfg_t                                   cfg_i,
+    input  trk_cfg_t                               cfg_i,
+    input  logic                                   wipe_valid_i,
+    input  logic          [        WIPE_ROW_W-1:0] wipe_row_i,
     // allocation from the intake
     input  logic                                   wr_alloc_valid_i,
     input  logic          [      WRITE_SLOT_W-1:0] wr_alloc_slot_i,
@@ -101,45 +103,6 @@ module bm_trk_write
   localparam int unsigned SLOT_W = WRITE_SLOT_W;
   localparam beat_mask_t ALL_BEATS = '1;
 
-  typedef enum logic [4:0] {
-    SLOT_FREE    = 5'd0,
-    SLOT_REFUSED = 5'd1,
-    SLOT_PASS    = 5'd2,
-    SLOT_WAIT    = 5'd3,
-    SLOT_LOOKUP  = 5'd4,
-    SLOT_OPEN    = 5'd5,
-    SLOT_OLD     = 5'd6,
-    SLOT_ZERO    = 5'd7,
-    SLOT_INCR    = 5'd8,
-    SLOT_PADS    = 5'd9,
-    SLOT_CIPHER  = 5'd10,
-    SLOT_GEN     = 5'd11,
-    SLOT_TAG     = 5'd12,
-    SLOT_AW      = 5'd13,
-    SLOT_DOWN    = 5'd14,
-    SLOT_RESP    = 5'd15,
-    SLOT_DROP    = 5'd16,
-    SLOT_OVF     = 5'd17
-  } slot_state_e;
-
-  // Progress of the request of the current state and of the old-line check
-  typedef struct packed {
-    logic sent;
-    logic stale;
-    logic mask_sent;
-    logic tag_sent;
-    logic ar_sent;
-    logic r_done;
-    logic r_ok;
-    logic tag_done;
-    logic tag_ok;
-    logic result_done;
-    logic match;
-    logic pads_asked;
-    beat_mask_t pad_need;
-    beat_mask_t pad_want;
-    beat_mask_t pad_got;
-  } slot_flags_t;
 
   function automatic logic in_write_range(chk_slot_t slot);
     return (slot >= CHK_SLOT_W'(CHK_SLOT_WRITE_BASE)) && (slot < CHK_SLOT_W'(CHK_SLOT_REENC_BASE));
@@ -286,32 +249,21 @@ module bm_trk_write
   // Trackers
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-    slot_state_e state_d;
-    slot_flags_t flags_d;
-    axi_resp_e resp_d;
-    logic zero_d;
     logic ctr_load;
-    logic slot_event;
-    logic old_complete;
-    logic old_good;
     logic protected_kind;
     logic fail;
     line_addr_t slot_line;
 
     assign protected_kind = (req_q[s].kind == TRK_PROTECTED);
     assign slot_line = req_q[s].addr[AXI_ADDR_W-1:LINE_OFFSET_W];
-    assign fail = cfg_i.fail;
+    // The trackers leave for their response a cycle into the fail state, which keeps the control
+    // port off the state registers. The response code follows the fail bit at once.
+    assign fail = cfg_i.fail_held;
 
-    assign old_complete = flags_q[s].mask_sent && flags_q[s].tag_sent && flags_q[s].ar_sent
-        && flags_q[s].r_done && flags_q[s].tag_done && flags_q[s].pads_asked
-        && (flags_q[s].pad_need == '0) && (flags_q[s].pad_got == flags_q[s].pad_want)
-        && (flags_q[s].result_done || !flags_q[s].tag_ok);
-    assign old_good = flags_q[s].r_ok && flags_q[s].tag_ok && flags_q[s].match;
 
     // Page re-encryption. A write uses the counter block from its increment to its done, and
     // every other protected write on the blocked page is held.
     logic user_state;
-    logic drop_quiet;
     logic merged;
 
     assign page_blocked[s] = seq_trk_block_valid_i
@@ -332,325 +284,61 @@ module bm_trk_write
     assign ovf_want[s] = in_ovf[s] && !page_blocked[s] && !fail;
     assign wr_discard_o[s] = (state_q[s] == SLOT_DROP) || ((state_q[s] == SLOT_OLD) && held[s]);
 
-    // A dropped merge waits for everything it sent into the MAC engine and the pad engine, so that
-    // nothing of it lands on the check after the slot is opened again.
     assign mask_waiting[s] = wr_mac_mask_valid_o && (wr_mac_mask_o.slot == check_slot(s));
-    assign drop_quiet = (!flags_q[s].ar_sent || flags_q[s].r_done)
-        && (!flags_q[s].tag_sent || flags_q[s].tag_done) && !mask_waiting[s]
-        && (flags_q[s].pad_got == (flags_q[s].pad_want & ~flags_q[s].pad_need))
-        && (flags_q[s].result_done || !(flags_q[s].mask_sent && flags_q[s].tag_ok
-        && flags_q[s].r_done));
 
-    always_comb begin
-      state_d  = state_q[s];
-      flags_d  = flags_q[s];
-      resp_d   = resp_q[s];
-      zero_d   = zero_q[s];
-      ctr_load = 1'b0;
-
-      // Responses that only set progress flags
-      if (pad_take[s]) begin
-        flags_d.pad_need[lowest_beat(flags_q[s].pad_need)] = 1'b0;
-      end
-      if (pad_hit[s]) begin
-        flags_d.pad_got[pad_wr_rsp_i.dest.beat] = 1'b1;
-      end
-
-      unique case (state_q[s])
-        SLOT_FREE: begin
-          if (alloc_hit[s]) begin
-            flags_d = '0;
-            zero_d  = 1'b0;
-            resp_d  = AXI_RESP_OKAY;
-            unique case (wr_alloc_req_i.kind)
-              TRK_PASS: state_d = SLOT_PASS;
-              TRK_PROTECTED: state_d = SLOT_WAIT;
-              default: state_d = SLOT_REFUSED;
-            endcase
-          end
-        end
-
-        SLOT_REFUSED: begin
-          if (w_done[s]) begin
-            resp_d  = AXI_RESP_SLVERR;
-            state_d = SLOT_RESP;
-          end
-        end
-
-        SLOT_PASS: begin
-          if (aw_take[s]) state_d = SLOT_DOWN;
-        end
-
-        // A full line needs all its beats to know it is full; a write that cannot cover the line
-        // is partial from the start and may begin its lookup before its data is in.
-        SLOT_WAIT: begin
-          if (fail) begin
-            resp_d  = AXI_RESP_SLVERR;
-            state_d = SLOT_RESP;
-          end else if (dep_q[s] == '0 && (w_done[s] || !covers_q[s])) begin
-            flags_d.sent = 1'b0;
-            if (w_done[s] && row_full[s] == ALL_BEATS) begin
-              state_d = SLOT_INCR;
-            end else begin
-              state_d = SLOT_LOOKUP;
-            end
-          end
-        end
-
-        // A lookup that was out while the page got blocked is asked again after the release
-        SLOT_LOOKUP: begin
-          if (ctr_take[s]) flags_d.sent = 1'b1;
-          if (ctr_hit[s] && (flags_q[s].stale || held[s])) begin
-            flags_d.sent  = 1'b0;
-            flags_d.stale = 1'b0;
-          end else if (ctr_hit[s]) begin
-            if (ctr_wr_rsp_i.err) begin
-              resp_d  = AXI_RESP_SLVERR;
-              state_d = SLOT_RESP;
-            end else begin
-              ctr_load = 1'b1;
-              flags_d.sent = 1'b0;
-              if (ctr_wr_rsp_i.ctr == '0) begin
-                zero_d  = 1'b1;
-                state_d = SLOT_ZERO;
-              end else begin
-                state_d = SLOT_OPEN;
-              end
-            end
-          end else if (fail) begin
-            resp_d  = AXI_RESP_SLVERR;
-            state_d = SLOT_RESP;
-          end else if (held[s] && flags_q[s].sent) begin
-            flags_d.stale = 1'b1;
-          end
-        end
-
-        // Everything else of the check follows the open into the MAC engine
-        SLOT_OPEN: begin
-          if (open_take[s]) flags_d.sent = 1'b1;
-          if (held[s] && (open_done_hit[s] || !flags_q[s].sent)) begin
-            flags_d = '0;
-            state_d = SLOT_LOOKUP;
-          end else if (open_done_hit[s]) begin
-            state_d = SLOT_OLD;
-          end else if (fail && !flags_q[s].sent && !open_take[s]) begin
-            resp_d  = AXI_RESP_SLVERR;
-            state_d = SLOT_RESP;
-          end
-        end
-
-        // Old line: its counter is known and the check is open. The mask, the stored tag, the
-        // data read and the pads of the beats the merge keeps go out in any order.
-        SLOT_OLD: begin
-          if (mask_take[s]) flags_d.mask_sent = 1'b1;
-          if (cache_take[s]) flags_d.tag_sent = 1'b1;
-          if (ar_take[s]) begin
-            flags_d.ar_sent = 1'b1;
-            flags_d.r_ok = 1'b1;
-          end
-          if (r_hit[s]) begin
-            if (mem_data_r_i.resp != AXI_RESP_OKAY) flags_d.r_ok = 1'b0;
-            if (mem_data_r_i.last) flags_d.r_done = 1'b1;
-          end
-          if (cache_hit[s]) begin
-            flags_d.tag_done = 1'b1;
-            flags_d.tag_ok   = !cache_wr_rsp_i.err;
-          end
-          if (result_hit[s]) begin
-            flags_d.result_done = 1'b1;
-            flags_d.match = mac_wr_result_match_i;
-          end
-          if (!flags_q[s].pads_asked && w_done[s]) begin
-            flags_d.pads_asked = 1'b1;
-            flags_d.pad_need   = ~row_full[s];
-            flags_d.pad_want   = ~row_full[s];
-          end
-
-          // In the fail state only the data read in flight is waited for
-          if (held[s]) begin
-            state_d = SLOT_DROP;
-          end else if (fail && (flags_q[s].r_done || (!flags_q[s].ar_sent && !ar_take[s]))) begin
-            resp_d  = AXI_RESP_SLVERR;
-            state_d = SLOT_RESP;
-          end else if (old_complete) begin
-            if (old_good) begin
-              flags_d.sent = 1'b0;
-              state_d = SLOT_INCR;
-            end else begin
-              resp_d  = AXI_RESP_SLVERR;
-              state_d = SLOT_RESP;
-            end
-          end
-        end
-
-        // Merge dropped on a blocked page
-        SLOT_DROP: begin
-          if (r_hit[s] && mem_data_r_i.last) flags_d.r_done = 1'b1;
-          if (cache_hit[s]) flags_d.tag_done = 1'b1;
-          if (result_hit[s]) flags_d.result_done = 1'b1;
-          if (fail && (flags_q[s].r_done || !flags_q[s].ar_sent)) begin
-            resp_d  = AXI_RESP_SLVERR;
-            state_d = SLOT_RESP;
-          end else if (drop_quiet) begin
-            flags_d = '0;
-            state_d = SLOT_LOOKUP;
-          end
-        end
-
-        // The line was never written, so the merge keeps zeros
-        SLOT_ZERO: begin
-          if (fail) begin
-            resp_d  = AXI_RESP_SLVERR;
-            state_d = SLOT_RESP;
-          end else if (held[s]) begin
-            flags_d = '0;
-            zero_d  = 1'b0;
-            state_d = SLOT_LOOKUP;
-          end else if (w_done[s]) begin
-            flags_d.sent = 1'b0;
-            state_d = SLOT_INCR;
-          end
-        end
-
-        // An increment is done only when the counter manager answers it. An error fails the write
-        // before anything is made with the new counter, and an overflow asks for re-encryption of
-        // the page, or waits for the release when the page is already blocked. A partial write
-        // then merges again from a new lookup, since its merge only read the old counter.
-        SLOT_INCR: begin
-          if (ctr_take[s]) flags_d.sent = 1'b1;
-          if (ctr_hit[s]) begin
-            if (ctr_wr_rsp_i.err) begin
-              resp_d  = AXI_RESP_SLVERR;
-              state_d = SLOT_RESP;
-            end else if (ctr_wr_rsp_i.overflow) begin
-              flags_d = '0;
-              if (!page_blocked[s]) state_d = SLOT_OVF;
-              else if (merged) state_d = SLOT_LOOKUP;
-            end else begin
-              ctr_load = 1'b1;
-              flags_d.pad_need = ALL_BEATS;
-              flags_d.pad_want = ALL_BEATS;
-              flags_d.pad_got = '0;
-              state_d = SLOT_PADS;
-            end
-          end else if (fail) begin
-            resp_d  = AXI_RESP_SLVERR;
-            state_d = SLOT_RESP;
-          end
-        end
-
-        SLOT_PADS: begin
-          if (fail) begin
-            resp_d  = AXI_RESP_SLVERR;
-            state_d = SLOT_RESP;
-          end else if (flags_q[s].pad_need == '0 && flags_q[s].pad_got == ALL_BEATS) begin
-            flags_d.sent = 1'b0;
-            state_d = SLOT_CIPHER;
-          end
-        end
-
-        SLOT_CIPHER: begin
-          if (job_take[s]) flags_d.sent = 1'b1;
-          if (job_done_hit[s]) begin
-            state_d = SLOT_GEN;
-          end else if (fail && !flags_q[s].sent && !job_take[s]) begin
-            resp_d  = AXI_RESP_SLVERR;
-            state_d = SLOT_RESP;
-          end
-        end
-
-        SLOT_GEN: begin
-          if (gen_hit[s]) begin
-            flags_d.sent = 1'b0;
-            state_d = SLOT_TAG;
-          end else if (fail) begin
-            resp_d  = AXI_RESP_SLVERR;
-            state_d = SLOT_RESP;
-          end
-        end
-
-        // The line may go downstream only once its new tag is in the MAC line
-        SLOT_TAG: begin
-          if (cache_take[s]) flags_d.sent = 1'b1;
-          if (TAG_WRITE_RSP ? cache_hit[s] : cache_accept_hit[s]) begin
-            if (TAG_WRITE_RSP && cache_wr_rsp_i.err) begin
-              resp_d  = AXI_RESP_SLVERR;
-              state_d = SLOT_RESP;
-            end else begin
-              state_d = SLOT_AW;
-            end
-          end else if (fail) begin
-            resp_d  = AXI_RESP_SLVERR;
-            state_d = SLOT_RESP;
-          end
-        end
-
-        SLOT_AW: begin
-          if (aw_take[s]) begin
-            state_d = SLOT_DOWN;
-          end else if (fail) begin
-            resp_d  = AXI_RESP_SLVERR;
-            state_d = SLOT_RESP;
-          end
-        end
-
-        SLOT_DOWN: begin
-          if (b_hit[s]) begin
-            resp_d  = (fail && protected_kind) ? AXI_RESP_SLVERR : mem_trk_b_i.resp;
-            state_d = SLOT_RESP;
-          end
-        end
-
-        // A region write still waiting for its turn on B when the fail state begins gets SLVERR
-        // too, although its data already reached memory
-        SLOT_RESP: begin
-          if (fail && protected_kind) resp_d = AXI_RESP_SLVERR;
-          if (b_take[s]) state_d = SLOT_FREE;
-        end
-
-        // A block of the page that another write asked for serves this one as well
-        SLOT_OVF: begin
-          if (fail) begin
-            resp_d  = AXI_RESP_SLVERR;
-            state_d = SLOT_RESP;
-          end else if (ovf_take[s] || (page_blocked[s] && !ovf_loaded[s])) begin
-            state_d = merged ? SLOT_LOOKUP : SLOT_INCR;
-          end
-        end
-
-        default: state_d = SLOT_FREE;
-      endcase
-    end
-
-    assign slot_event = alloc_hit[s] || ctr_hit[s] || pad_hit[s] || cache_hit[s]
-        || cache_accept_hit[s] || result_hit[s] || gen_hit[s] || r_hit[s] || b_hit[s]
-        || job_done_hit[s] || open_done_hit[s] || ctr_take[s] || pad_take[s] || open_take[s] || mask_take[s]
-        || cache_take[s] || ar_take[s] || job_take[s] || aw_take[s] || b_take[s];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        state_q[s] <= SLOT_FREE;
-        flags_q[s] <= '0;
-        resp_q[s]  <= AXI_RESP_OKAY;
-        zero_q[s]  <= 1'b0;
-      end else if (slot_event || state_d != state_q[s] || flags_d != flags_q[s]
-          || resp_d != resp_q[s]) begin
-        state_q[s] <= state_d;
-        flags_q[s] <= flags_d;
-        resp_q[s]  <= resp_d;
-        zero_q[s]  <= zero_d;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        done_q[s] <= 1'b0;
-      end else if (done_q[s] || state_d != state_q[s]) begin
-        done_q[s] <= protected_kind && (state_q[s] != SLOT_FREE) && (state_q[s] != SLOT_RESP)
-            && (state_d == SLOT_RESP);
-      end
-    end
-
+    bm_trk_write_slot #(
+        .TAG_WRITE_RSP(TAG_WRITE_RSP)
+    ) u_slot (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .fail_i(fail),
+        .cfg_fail_i(cfg_i.fail),
+        .alloc_hit_i(alloc_hit[s]),
+        .alloc_kind_i(wr_alloc_req_i.kind),
+        .protected_i(protected_kind),
+        .covers_i(covers_q[s]),
+        .dep_clear_i(dep_q[s] == '0),
+        .held_i(held[s]),
+        .page_blocked_i(page_blocked[s]),
+        .merged_i(merged),
+        .w_done_i(w_done[s]),
+        .row_full_i(row_full[s]),
+        .mask_waiting_i(mask_waiting[s]),
+        .ctr_hit_i(ctr_hit[s]),
+        .pad_hit_i(pad_hit[s]),
+        .cache_hit_i(cache_hit[s]),
+        .cache_accept_hit_i(cache_accept_hit[s]),
+        .open_done_hit_i(open_done_hit[s]),
+        .result_hit_i(result_hit[s]),
+        .gen_hit_i(gen_hit[s]),
+        .r_hit_i(r_hit[s]),
+        .b_hit_i(b_hit[s]),
+        .job_done_hit_i(job_done_hit[s]),
+        .ctr_wr_rsp_i(ctr_wr_rsp_i),
+        .pad_beat_i(pad_wr_rsp_i.dest.beat),
+        .cache_err_i(cache_wr_rsp_i.err),
+        .result_match_i(mac_wr_result_match_i),
+        .r_resp_i(mem_data_r_i.resp),
+        .r_last_i(mem_data_r_i.last),
+        .b_resp_i(mem_trk_b_i.resp),
+        .ctr_take_i(ctr_take[s]),
+        .pad_take_i(pad_take[s]),
+        .open_take_i(open_take[s]),
+        .mask_take_i(mask_take[s]),
+        .cache_take_i(cache_take[s]),
+        .ar_take_i(ar_take[s]),
+        .job_take_i(job_take[s]),
+        .aw_take_i(aw_take[s]),
+        .b_take_i(b_take[s]),
+        .ovf_take_i(ovf_take[s]),
+        .ovf_loaded_i(ovf_loaded[s]),
+        .state_o(state_q[s]),
+        .flags_o(flags_q[s]),
+        .resp_o(resp_q[s]),
+        .zero_o(zero_q[s]),
+        .done_o(done_q[s]),
+        .ctr_load_o(ctr_load)
+    );
     always_ff @(posedge clk_i) begin
       if (ctr_load) begin
         ctr_q[s] <= ctr_wr_rsp_i.ctr;
@@ -806,6 +494,8 @@ module bm_trk_write
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .cfg_i               (cfg_i),
+      .wipe_valid_i        (wipe_valid_i),
+      .wipe_row_i          (wipe_row_i),
       .req_i               (req_q),
       .ctr_i               (ctr_q),
       .zero_i              (zero_q),

@@ -6,7 +6,9 @@ module bm_trk_write_service
 (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
-    input  cfg_t                                   cfg_i,
+    input  trk_cfg_t                               cfg_i,
+    input  logic                                   wipe_valid_i,
+    input  logic          [        WIPE_ROW_W-1:0] wipe_row_i,
     // tracker view
     input  trk_req_t      [NUM_WRITE_TRACKERS-1:0] req_i,
     input  line_ctr_t     [NUM_WRITE_TRACKERS-1:0] ctr_i,
@@ -317,8 +319,9 @@ module bm_trk_write_service
   wr_b_rsp_t b_out;
 
   bm_trk_pick #(
-      .NUM_SLOTS(SLOTS),
-      .WIDTH    ($bits(wr_b_rsp_t))
+      .NUM_SLOTS    (SLOTS),
+      .WIDTH        ($bits(wr_b_rsp_t)),
+      .RESET_PAYLOAD(1'b1)
   ) u_b_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -366,7 +369,7 @@ module bm_trk_write_service
 
   // The region base is aligned to the region size, so the region offset of a line is its low
   // bits and needs no subtraction.
-  assign region_mask = ~({LINE_ADDR_W{1'b1}} << (cfg_i.region_log2 - REGION_LOG2_W'(LINE_OFFSET_W)));
+  assign region_mask = cfg_i.region_line_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -463,6 +466,8 @@ module bm_trk_write_service
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .cfg_fail_i        (cfg_i.fail),
+      .wipe_valid_i      (wipe_valid_i),
+      .wipe_row_i        (wipe_row_i),
       .wr_alloc_valid_i  (wr_alloc_valid_i),
       .wr_alloc_slot_i   (wr_alloc_slot_i),
       .wr_alloc_req_i    (wr_alloc_req_i),

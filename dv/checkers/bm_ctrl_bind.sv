@@ -21,6 +21,8 @@ bind bm_ctrl bm_ctrl_checker u_ctrl_checker (
     .trk_ctrl_idle_i       (trk_ctrl_idle_i),
     .eng_ctrl_idle_i       (eng_ctrl_idle_i),
     .ctrl_flush_o          (ctrl_flush_o),
+    .ctrl_trk_wipe_o       (ctrl_trk_wipe_o),
+    .trk_ctrl_wiping_i     (trk_ctrl_wiping_i),
     .ctrl_pad_key_load_o   (ctrl_pad_key_load_o),
     .ctrl_pad_key_o        (ctrl_pad_key_o),
     .ctrl_mac_key_load_o   (ctrl_mac_key_load_o),

@@ -27,6 +27,8 @@ module bm_ctrl_checker
     input logic                          trk_ctrl_idle_i,
     input logic                          eng_ctrl_idle_i,
     input logic                          ctrl_flush_o,
+    input logic                          ctrl_trk_wipe_o,
+    input logic                          trk_ctrl_wiping_i,
     input logic                          ctrl_pad_key_load_o,
     input aes_key_t                      ctrl_pad_key_o,
     input logic                          ctrl_mac_key_load_o,
@@ -218,14 +220,30 @@ module bm_ctrl_checker
   a_fail_accepts_after_drain :
   assert property (ctrl_cfg_o.fail && !mode_changing |-> ctrl_trk_accept_o);
 
-  // Leaving protected mode
+  // Leaving protected mode. The keys go with the flush, and protection ends once the tracker
+  // has wiped its buffers after it.
   a_leave_zeroizes :
-  assert property ($fell(ctrl_cfg_o.protect) |-> $past(ctrl_zeroize_o && ctrl_flush_o));
+  assert property ($fell(
+      ctrl_cfg_o.protect
+  ) |-> !keys_ready && ctrl_pad_key_o == '0 && ctrl_mac_key_o == '0);
+
+  a_leave_after_wipe :
+  assert property ($fell(ctrl_cfg_o.protect) |-> $past(!trk_ctrl_wiping_i));
 
   a_zeroize_only_when_leaving :
   assert property (ctrl_zeroize_o && !$rose(
       ctrl_cfg_o.fail
-  ) |-> ctrl_cfg_o.protect ##1 !ctrl_cfg_o.protect);
+  ) |-> ctrl_cfg_o.protect && ctrl_flush_o);
+
+  // Buffer wipe
+  a_wipe_with_flush :
+  assert property (ctrl_trk_wipe_o == ctrl_flush_o);
+
+  a_no_accept_while_wiping :
+  assert property (trk_ctrl_wiping_i |=> !ctrl_trk_accept_o);
+
+  a_changing_while_wiping :
+  assert property (trk_ctrl_wiping_i |=> mode_changing);
 
   a_zeroize_clears_keys :
   assert property (ctrl_zeroize_o |=> ctrl_pad_key_o == '0 && ctrl_mac_key_o == '0 && !keys_ready);

@@ -76,6 +76,7 @@ module bm_req_tracker_checker
     input logic                                mem_data_r_valid_i,
     input logic                                mem_trk_b_valid_i,
     input logic                                trk_ctrl_idle_o,
+    input logic                                trk_ctrl_wiping_o,
     input cfg_t                                cfg_i,
     input logic                                ctrl_trk_accept_i,
     input logic                                fault_valid_q,
@@ -632,7 +633,8 @@ module bm_req_tracker_checker
   a_held_read_no_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (u_read.held & u_read.ar_hit) == '0
-      && !(u_read.fast_valid && u_read.alloc_blocked && rd_alloc_req.kind == TRK_PROTECTED))
+      && !(u_read.u_issue.fast_valid && u_read.u_issue.alloc_blocked
+      && rd_alloc_req.kind == TRK_PROTECTED))
   else $error("data read issued for a held read");
 
   a_held_read_no_pad_mask :
@@ -747,8 +749,23 @@ module bm_req_tracker_checker
 
   gate_covers_allocation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_alloc_valid || wr_alloc_valid || u_intake.ready_load || u_intake.meta_end_load
-      || u_intake.tail_done |-> clock_enable);
+      rd_alloc_valid || wr_alloc_valid || u_intake.ready_load || u_intake.tail_done
+      |-> clock_enable);
+
+  gate_covers_read_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_read.rd_mem_ar_valid_o || u_write.wr_mem_ar_valid_o || trk_mem_ar_valid_o
+      |-> clock_enable);
+
+  // The held configuration runs on the free clock and loads only on a change
+  cfg_loads_only_on_change :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $stable(
+      cfg_i
+  ) && $past(
+      rst_ni
+  ) |=> $stable(
+      u_cfg.held_q
+  ));
 
   gate_covers_trackers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -768,13 +785,13 @@ module bm_req_tracker_checker
       fault_valid_q || tag_fault || read_fault || write_fault |-> clock_enable);
 
   // A write tracker is free once its B sits in the output register, so a B that waits for
-  // BREADY keeps the unit busy although control already sees it idle. A new accept or region
-  // setting opens the gate for one cycle to load the ready flops.
+  // BREADY keeps the unit busy although control already sees it idle. A new accept opens the
+  // gate for one cycle to load the ready flops.
   assign quiet = !s_axi_arvalid_i && !s_axi_awvalid_i && !s_axi_wvalid_i && !ctr_trk_valid_i
       && !pad_trk_valid_i && !mac_trk_result_valid_i && !mac_trk_gen_valid_i
       && !cache_trk_rsp_valid_i && !mem_data_r_valid_i && !mem_trk_b_valid_i && trk_ctrl_idle_o
       && !s_axi_bvalid_o && ctrl_trk_accept_i == accept_q && cfg_i == cfg_q
-      && !trk_seq_page_busy_o && !trk_seq_ovf_valid_o;
+      && !trk_seq_page_busy_o && !trk_seq_ovf_valid_o && !trk_ctrl_wiping_o;
 
   always_ff @(posedge clk_i) begin
     accept_q <= ctrl_trk_accept_i;

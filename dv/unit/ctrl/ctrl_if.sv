@@ -33,6 +33,8 @@ interface ctrl_if (
   logic trk_idle;
   logic eng_idle;
   logic flush;
+  logic trk_wipe;
+  logic trk_wiping;
 
   logic pad_key_load;
   aes_key_t pad_key;

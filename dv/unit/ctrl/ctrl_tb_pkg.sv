@@ -46,6 +46,9 @@ package ctrl_tb_pkg;
   localparam int unsigned STATUS_KEYS_READY = 2;
   localparam int unsigned STATUS_CHANGING = 3;
   localparam int unsigned STATUS_IDLE = 4;
+  localparam int unsigned STATUS_WIPING = 5;
+  // The tracker's wipe takes under 200 cycles
+  localparam int unsigned WIPE_MAX_CYCLES = 199;
   localparam logic [1:0] STATUS_MODE_BYPASS = 2'd0;
   localparam logic [1:0] STATUS_MODE_PROTECTED = 2'd1;
   localparam logic [1:0] STATUS_MODE_FAIL = 2'd2;
@@ -290,6 +293,10 @@ package ctrl_tb_pkg;
     int unsigned pad_countdown;
     int unsigned mac_countdown;
     int unsigned trk_countdown;
+    int unsigned wipe_countdown;
+    int unsigned wipe_count;
+    int unsigned wiping_status_reads;
+    bit wiping_sampled;
     int unsigned eng_countdown;
     int unsigned handshake_due[2];
     bit handshake_in_flight;
@@ -386,6 +393,7 @@ package ctrl_tb_pkg;
       vif.key_mac = '0;
       vif.fail = 1'b0;
       vif.trk_idle = 1'b1;
+      vif.trk_wiping = 1'b0;
       vif.eng_idle = 1'b1;
       vif.pad_key_ready = 1'b0;
       vif.mac_key_ready = 1'b0;
@@ -405,6 +413,7 @@ package ctrl_tb_pkg;
       forever begin
         @(negedge vif.clk);
         cycle++;
+        wiping_sampled = vif.trk_wiping;
 
         // Key manager drops valid after the cycle with ack
         if (drop_key_valid) begin
@@ -417,6 +426,8 @@ package ctrl_tb_pkg;
           mac_countdown = 0;
           trk_countdown = 0;
           eng_countdown = 0;
+          wipe_countdown = 0;
+          vif.trk_wiping = 1'b0;
           handshake_due = '{0, 0};
           vif.pad_key_ready = 1'b0;
           vif.mac_key_ready = 1'b0;
@@ -453,7 +464,11 @@ package ctrl_tb_pkg;
             int unsigned length = $urandom_range(trk_max_length, 1);
             if (length > handshake_due[lag]) handshake_due[lag] = length;
           end
-          vif.trk_idle = trk_countdown == 0 && !trk_hold;
+          vif.trk_idle   = trk_countdown == 0 && !trk_hold;
+
+          // Tracker buffer wipe, busy from the cycle after the wipe request
+          vif.trk_wiping = wipe_countdown > 0;
+          if (wipe_countdown > 0) wipe_countdown--;
 
           // Engine traffic only while protected and upstream work is around
           if (eng_countdown > 0) eng_countdown--;
@@ -736,6 +751,24 @@ package ctrl_tb_pkg;
         check_keys_cleared = 1'b1;
       end
 
+      // Every flush starts a wipe, and nothing is accepted and protection is not left before the
+      // wipe is over
+      if (vif.rst_n) begin
+        log.check(vif.cfg.fail ? GROUP_FAIL : GROUP_LEAVE, vif.trk_wipe == vif.flush,
+                  "wipe request differs from flush");
+        if (vif.trk_wipe) begin
+          wipe_countdown = $urandom_range(WIPE_MAX_CYCLES, 1);
+          wipe_count++;
+        end
+        if (wiping_sampled) begin
+          log.check(vif.cfg.fail ? GROUP_FAIL : GROUP_LEAVE, !vif.accept,
+                    "request accepted while the tracker wipes");
+        end
+        if (previous_protect && !vif.cfg.protect) begin
+          log.check(GROUP_LEAVE, !wiping_sampled, "protected mode left while the tracker wipes");
+        end
+      end
+
       if (previous_protect && !vif.cfg.protect && vif.rst_n) protect_fall_cycle = cycle;
       if (previous_protect != vif.cfg.protect && vif.rst_n) begin
         log.check(vif.cfg.protect ? GROUP_ENABLE : GROUP_LEAVE, !handshake_in_flight,
@@ -861,7 +894,12 @@ package ctrl_tb_pkg;
       do begin
         read_status(status);
         polls++;
+        if (status[STATUS_WIPING]) begin
+          wiping_status_reads++;
+          log.check(group, status[STATUS_CHANGING], "STATUS.WIPING without CHANGING");
+        end
       end while (status[STATUS_CHANGING] && polls < SETTLE_TIMEOUT);
+      log.check(group, !status[STATUS_WIPING], "STATUS.WIPING set after the change");
       log.check(group, !status[STATUS_CHANGING], "mode change never settled");
     endtask
 
@@ -934,8 +972,10 @@ package ctrl_tb_pkg;
     task automatic request_disable();
       logic [APB_DATA_W-1:0] status;
       int unsigned flushes_before = flush_count;
+      int unsigned wipes_before = wipe_count;
       expect_write(REG_CTRL, {30'd0, mirror.fail_on_tamper, 1'b1}, 4'h1, 1'b0, "disable");
       wait_settled(status);
+      log.check(group, wipe_count == wipes_before + 1, "not exactly one wipe on disable");
       log.check(group, status[1:0] == 2'd0, "mode not bypass after disable");
       log.check(group, !status[STATUS_KEYS_READY], "KEYS_READY still set after disable");
       log.check(group, flush_count == flushes_before + 1, "not exactly one flush on disable");
@@ -2505,8 +2545,11 @@ package ctrl_tb_pkg;
       test_fail_random();
       test_reset_fail();
       wait_cycles(5);
+      log.check(GROUP_LEAVE, wipe_count > 0 && wiping_status_reads > 0, $sformatf(
+                "%0d wipes and %0d STATUS reads with WIPING set", wipe_count, wiping_status_reads));
       log.report();
-      $display("tb_ctrl: %0d cycles", cycle);
+      $display("tb_ctrl: %0d cycles, %0d wipes, %0d STATUS reads with WIPING set", cycle,
+               wipe_count, wiping_status_reads);
       if (log.total_errors() == 0) $display("tb_ctrl: all checks passed");
       else $error("tb_ctrl: %0d checks failed", log.total_errors());
     endtask

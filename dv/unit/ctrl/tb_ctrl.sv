@@ -38,6 +38,8 @@ module tb_ctrl;
       .trk_ctrl_idle_i           (bus.trk_idle),
       .eng_ctrl_idle_i           (bus.eng_idle),
       .ctrl_flush_o              (bus.flush),
+      .ctrl_trk_wipe_o           (bus.trk_wipe),
+      .trk_ctrl_wiping_i         (bus.trk_wiping),
       .ctrl_pad_key_load_o       (bus.pad_key_load),
       .ctrl_pad_key_o            (bus.pad_key),
       .ctrl_mac_key_load_o       (bus.mac_key_load),
