@@ -72,8 +72,9 @@ because a younger write must not change the counter or the MAC line while
 the read still has to check under the old ones. The protocol model found
 this case, and it is in the review table.
 
-A protected read with no dependency goes downstream in the cycle after its
-handshake. Its counter lookup, its pads (only for the beats it returns) and
+A protected read with no dependency is chosen in its handshake cycle and
+loaded into the tracker's AR register, so it is offered to the memory port in
+the next cycle and reaches the downstream port one cycle later. Its counter lookup, its pads (only for the beats it returns) and
 its tag mask are requested while the data is in flight, and its stored tag
 comes from its MAC line in the metadata cache. The ciphertext beats go into
 the read buffer and straight into the MAC multiplier. When everything but the
@@ -135,6 +136,34 @@ or a write whose increment has been sent and did not overflow) is still
 running. Reads held on a blocked
 page keep their trackers, so with 8 read trackers a burst of reads to that
 page can stall reads to other pages until the release.
+
+Every request that leaves the tracker downstream (AR, AW and W) comes from a
+register, and so do the upstream B and R response fields. The tracker also
+keeps its own copy of the configuration in ``bm_trk_cfg``: the protect bit,
+the region base and mask, the metadata area bounds and the MAC-line base. The
+copy reloads only in a cycle in which the configuration differs from it, which
+control allows only in bypass mode, so while the block is protected it never
+loads. We hold these values in the tracker because the unit is laid out on its
+own, and a path from the control port through the request arbitration to the
+AR address missed the clock by some 200 ps. With the copy, no path runs from
+one port of the unit to another, and no false or multicycle path is needed on
+the configuration. The fail bit is the exception. It must stop new work in its
+first cycle, so it comes straight from control and only withholds valids. The
+arbitration of waiting data reads and the classification of new requests use
+a copy one cycle late, so a request that leaves in the first fail cycle is
+answered like any other request in flight at the fail. The price of the AR
+register is one cycle on every data read. The memory port registers the
+request once more before its own AR outputs, so with both registers the
+99th percentile of the counter-hit latency in the ``latency`` test is 7
+cycles, one over the target of 6.
+
+The read data, pad and write buffers (with the old line, the old and new pads,
+the ciphertext and the strobes) are wiped after each flush. Control sends a
+one-cycle wipe request with the flush, and the tracker then writes zeros to
+one row of every buffer a cycle, for as many cycles as the largest buffer has
+rows (128 at 32 read trackers). No request is in flight then, so the sweep
+meets no other write. The stored tags of new writes are not wiped, because
+they hold neither data nor pads.
 
 The tracker also tells control how many lines it decrypted in a cycle (0, 1 or
 2). A read counts when its check matches and its data read had no error. A
@@ -481,7 +510,10 @@ requests are held off while the tracker drains, and the metadata addresses
 (MAC base, counter base, tree level bases and depth) are built meanwhile with
 one adder over eight cycles. Leaving protected mode also waits for the
 engine's own traffic, then flushes the metadata state and zeroizes the keys
-in one cycle before bypass traffic is accepted again.
+in one cycle. The mode machine then waits in a wipe state until the tracker
+has wiped its buffers, and only then does the mode read bypass, STATUS.CHANGING
+clear and bypass traffic get accepted again. The fail state takes the same
+wipe state after its drain. STATUS.WIPING reads 1 in both wipe states.
 
 Wrappers
 --------

@@ -240,8 +240,6 @@ have no reset.
 - Reads behind a pending write to their line wait for the write's downstream
   response. Forwarding from the write buffer, which the specification
   allows, is not built.
-- The tracker's read and pad buffers are RAMs and keep their pads after a
-  zeroization until they are overwritten.
 - Layout: the request tracker misses setup at the slow corner by 207 ps
   (best of two runs) on the path from `cfg_i` through the tracker to its
   downstream AR address, an input-to-output path that keeps half the period
