@@ -15,12 +15,13 @@ order: depth 14
 smtbmc yices
 
 [script]
-prove: read_slang bm_pkg.sv bm_trk_pkg.sv bm_trk_intake.sv bm_req_tracker_props.sv --top bm_req_tracker_props
-order: read_slang -DCHECK_ID_ORDER bm_pkg.sv bm_trk_pkg.sv bm_trk_intake.sv bm_req_tracker_props.sv --top bm_req_tracker_props
+prove: read_slang bm_pkg.sv bm_trk_pkg.sv bm_trk_cfg.sv bm_trk_intake.sv bm_req_tracker_props.sv --top bm_req_tracker_props
+order: read_slang -DCHECK_ID_ORDER bm_pkg.sv bm_trk_pkg.sv bm_trk_cfg.sv bm_trk_intake.sv bm_req_tracker_props.sv --top bm_req_tracker_props
 prep -top bm_req_tracker_props
 
 [files]
 ../rtl/bm_pkg.sv
 ../rtl/bm_trk_pkg.sv
+../rtl/bm_trk_cfg.sv
 ../rtl/bm_trk_intake.sv
 bm_req_tracker_props.sv

@@ -162,6 +162,8 @@ module bm_req_tracker_full_props
       .cfg_i                     (cfg_i),
       .ctrl_trk_accept_i         (ctrl_trk_accept_i),
       .trk_ctrl_idle_o           (trk_ctrl_idle),
+      .ctrl_trk_wipe_i           (1'b0),
+      .trk_ctrl_wiping_o         (),
       .trk_ctr_valid_o           (trk_ctr_valid),
       .trk_ctr_req_o             (trk_ctr_req),
       .ctr_trk_ready_i           (ctr_trk_ready_i),

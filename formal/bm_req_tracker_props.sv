@@ -110,6 +110,15 @@ module bm_req_tracker_props
     assign wr_free_now[w] = wr_free_pick[w] && wr_valid_q[w] && !wr_pending_q[w];
   end
 
+  trk_cfg_t trk_cfg;
+
+  bm_trk_cfg u_cfg (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .cfg_i    (cfg_i),
+      .trk_cfg_o(trk_cfg)
+  );
+
   bm_trk_intake #(
       .NUM_READ_TRACKERS(N)
   ) u_intake (
@@ -137,7 +146,7 @@ module bm_req_tracker_props
       .s_axi_arcache_i      (4'h0),
       .s_axi_arprot_i       (3'h0),
       .s_axi_arqos_i        (4'h0),
-      .cfg_i                (cfg_i),
+      .cfg_i                (trk_cfg),
       .ctrl_trk_accept_i    (ctrl_trk_accept_i),
       .rd_free_i            (rd_free_port),
       .rd_active_line_i     (rd_line_port),
