@@ -1164,6 +1164,7 @@ class bm_tb_tests;
     latency_report("added read latency", 6, 9900);
   endtask
 
+  // Warm figure, with the lines' counter blocks and many of their MAC lines still on chip
   task throughput();
     line_t lines[$];
     real fraction;
@@ -1833,6 +1834,7 @@ class bm_tb_tests;
   `include "bm_tb_tests_fail.svh"
   `include "bm_tb_tests_tree.svh"
   `include "bm_tb_tests_mode.svh"
+  `include "bm_tb_tests_stream.svh"
 
   task run(string name);
     int unsigned log2;
@@ -1865,6 +1867,7 @@ class bm_tb_tests;
       "r12": r12();
       "latency": latency();
       "throughput": throughput();
+      "throughput_cold": throughput_cold();
       "idle": idle();
       "aes_duty": aes_duty();
       "tree_depth": tree_depth();
