@@ -1,13 +1,13 @@
 // Control outputs of the netlist must be known from the first clock after reset
 module bm_gate_known_check #(
-    parameter int unsigned HANDSHAKE_W = 1,
-    parameter int unsigned QUALIFIED_W = 1
+    parameter int unsigned CONTROL_W = 1,
+    parameter int unsigned PAYLOAD_W = 1
 ) (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input logic [HANDSHAKE_W-1:0] handshake_i,
-    input logic [QUALIFIED_W-1:0] qualified_i,
-    input logic [QUALIFIED_W-1:0] qualified_valid_i
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic [CONTROL_W-1:0] control_i,
+    input logic [PAYLOAD_W-1:0] payload_i,
+    input logic [PAYLOAD_W-1:0] payload_valid_i
 );
 
   bit reset_seen;
@@ -15,21 +15,23 @@ module bm_gate_known_check #(
   int unsigned unknown_cycles;
   int unsigned idle_unknown_cycles;
 
-  // Responses and last flags count only while their valid is asserted, as the AXI receiver
-  // reads them. Cycles where they are unknown with the valid low are only counted.
+  // Handshakes, responses, last flags and IDs are checked in every cycle, whatever their valid.
+  // Addresses and data are checked only while their valid is asserted, and cycles where they are
+  // unknown with the valid low are only counted.
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       reset_seen <= 1'b1;
     end
     if (reset_seen && rst_ni === 1'b1) begin
       checked_cycles <= checked_cycles + 1;
-      if ($isunknown({handshake_i, qualified_valid_i, qualified_i & qualified_valid_i})) begin
+      if ($isunknown({control_i, payload_valid_i}) || $isunknown(payload_i & payload_valid_i)) begin
         unknown_cycles <= unknown_cycles + 1;
         if (unknown_cycles < 10) begin
-          $error("gate: control outputs unknown at cycle %0d after reset: %b %b %b",
-                 checked_cycles + 1, handshake_i, qualified_valid_i, qualified_i);
+          $error("gate: control outputs unknown at cycle %0d after reset: %b %b, payload %s",
+                 checked_cycles + 1, control_i, payload_valid_i[0],
+                 $isunknown(payload_i & payload_valid_i) ? "unknown" : "known");
         end
-      end else if ($isunknown(qualified_i)) begin
+      end else if ($isunknown(payload_i)) begin
         idle_unknown_cycles <= idle_unknown_cycles + 1;
       end
     end
@@ -41,7 +43,7 @@ module bm_gate_known_check #(
     end else begin
       $display("gate: control outputs checked on %0d cycles, unknown on %0d", checked_cycles,
                unknown_cycles);
-      $display("gate: responses or last unknown with their valid low on %0d cycles",
+      $display("gate: addresses or data unknown with their valid low on %0d cycles",
                idle_unknown_cycles);
     end
   end
@@ -49,29 +51,62 @@ module bm_gate_known_check #(
 endmodule
 
 bind tb_top bm_gate_known_check #(
-    .HANDSHAKE_W(14),
-    .QUALIFIED_W(6)
+    .CONTROL_W(48),
+    .PAYLOAD_W(434)
 ) u_gate_known_check (
     .clk_i(clock_if.clk),
     .rst_ni(clock_if.rst_n),
-    .handshake_i({
+    .control_i({
       u_dut.s_axi_awready_o,
       u_dut.s_axi_wready_o,
       u_dut.s_axi_bvalid_o,
+      u_dut.s_axi_bid_o,
+      u_dut.s_axi_bresp_o,
       u_dut.s_axi_arready_o,
       u_dut.s_axi_rvalid_o,
+      u_dut.s_axi_rid_o,
+      u_dut.s_axi_rresp_o,
+      u_dut.s_axi_rlast_o,
       u_dut.m_axi_awvalid_o,
+      u_dut.m_axi_awid_o,
       u_dut.m_axi_wvalid_o,
+      u_dut.m_axi_wlast_o,
       u_dut.m_axi_bready_o,
       u_dut.m_axi_arvalid_o,
+      u_dut.m_axi_arid_o,
       u_dut.m_axi_rready_o,
       u_dut.pready_o,
       u_dut.pslverr_o,
       u_dut.key_ack_o,
       u_dut.irq_o
     }),
-    .qualified_i({
-      u_dut.s_axi_bresp_o, u_dut.s_axi_rresp_o, u_dut.s_axi_rlast_o, u_dut.m_axi_wlast_o
+    .payload_i({
+      u_dut.s_axi_rdata_o,
+      u_dut.m_axi_awaddr_o,
+      u_dut.m_axi_awlen_o,
+      u_dut.m_axi_awsize_o,
+      u_dut.m_axi_awburst_o,
+      u_dut.m_axi_awlock_o,
+      u_dut.m_axi_awcache_o,
+      u_dut.m_axi_awprot_o,
+      u_dut.m_axi_awqos_o,
+      u_dut.m_axi_wdata_o,
+      u_dut.m_axi_wstrb_o,
+      u_dut.m_axi_araddr_o,
+      u_dut.m_axi_arlen_o,
+      u_dut.m_axi_arsize_o,
+      u_dut.m_axi_arburst_o,
+      u_dut.m_axi_arlock_o,
+      u_dut.m_axi_arcache_o,
+      u_dut.m_axi_arprot_o,
+      u_dut.m_axi_arqos_o,
+      u_dut.prdata_o
     }),
-    .qualified_valid_i({{2{u_dut.s_axi_bvalid_o}}, {3{u_dut.s_axi_rvalid_o}}, u_dut.m_axi_wvalid_o})
+    .payload_valid_i({
+      {128{u_dut.s_axi_rvalid_o}},
+      {65{u_dut.m_axi_awvalid_o}},
+      {144{u_dut.m_axi_wvalid_o}},
+      {65{u_dut.m_axi_arvalid_o}},
+      {32{u_dut.pready_o}}
+    })
 );
