@@ -2,6 +2,8 @@
 bind bm_top bm_top_cover u_bm_top_cover (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
+    .s_axi_awvalid_i     (s_axi_awvalid_i),
+    .s_axi_awready_o     (s_axi_awready_o),
     .s_axi_bvalid_o      (s_axi_bvalid_o),
     .s_axi_bready_i      (s_axi_bready_i),
     .s_axi_bresp_o       (s_axi_bresp_o),
@@ -24,6 +26,7 @@ bind bm_top bm_top_cover u_bm_top_cover (
     .pwdata_i            (pwdata_i),
     .pready_o            (pready_o),
     .pslverr_o           (pslverr_o),
+    .prdata_o            (prdata_o),
     .fail_i              (fail_i),
     .ctrl_cfg            (ctrl_cfg),
     .src_ctrl_fault_valid(src_ctrl_fault_valid),

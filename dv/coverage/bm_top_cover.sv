@@ -4,6 +4,8 @@ module bm_top_cover
 (
     input logic                        clk_i,
     input logic                        rst_ni,
+    input logic                        s_axi_awvalid_i,
+    input logic                        s_axi_awready_o,
     input logic                        s_axi_bvalid_o,
     input logic                        s_axi_bready_i,
     input logic   [               1:0] s_axi_bresp_o,
@@ -26,6 +28,7 @@ module bm_top_cover
     input logic   [              31:0] pwdata_i,
     input logic                        pready_o,
     input logic                        pslverr_o,
+    input logic   [              31:0] prdata_o,
     input logic                        fail_i,
     input cfg_t                        ctrl_cfg,
     input logic   [NUM_FAULT_SRCS-1:0] src_ctrl_fault_valid,
@@ -194,5 +197,38 @@ module bm_top_cover
 
   response_cg response_cover = new();
   mode_cg mode_cover = new();
+
+  // Wiping and the fail state under writes
+
+  localparam logic [11:0] REG_STATUS = 12'h008;
+  localparam int unsigned STATUS_WIPING = 5;
+
+  logic status_read;
+  logic [7:0] writes_open_q;
+  logic fail_with_writes;
+
+  assign status_read = rst_ni && psel_i && penable_i && pready_o && !pwrite_i && !pslverr_o &&
+      paddr_i == REG_STATUS && prdata_o[STATUS_WIPING];
+  assign fail_with_writes = rst_ni && ctrl_cfg.fail && !fail_q && writes_open_q != '0;
+
+  // Upstream writes between their AW and their B
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writes_open_q <= '0;
+    end else if ((s_axi_awvalid_i && s_axi_awready_o) != (s_axi_bvalid_o && s_axi_bready_i)) begin
+      writes_open_q <= s_axi_awvalid_i && s_axi_awready_o ? writes_open_q + 1'b1 :
+          writes_open_q - 1'b1;
+    end
+  end
+
+  covergroup wipe_cg @(posedge clk_i);
+    option.per_instance = 1;
+    wiping_seen: coverpoint prdata_o[1:0] iff (status_read) {
+      bins leaving_protection = {2'd1}; bins fail_state = {2'd2};
+    }
+    fail_with_writes: coverpoint fail_with_writes {bins hit = {1'b1};}
+  endgroup
+
+  wipe_cg wipe_cover = new();
 
 endmodule

@@ -49,7 +49,8 @@ task stream_monitor();
     @(negedge env.dn.clk);
     if (!stream_counting || !env.dn.rst_n) continue;
     if (env.dn.arvalid === 1'b1 && env.dn.arready === 1'b1) stream_count_read(env.dn.araddr);
-    if (env.dn.awvalid === 1'b1 && env.dn.awready === 1'b1 && env.dn.awid[7]) stream_engine_writes++;
+    if (env.dn.awvalid === 1'b1 && env.dn.awready === 1'b1 && env.dn.awid[7])
+      stream_engine_writes++;
   end
 endtask
 
@@ -120,9 +121,12 @@ task throughput_cold();
   cycles = env.sb.last_beat - env.sb.first_beat + 1;
   fraction = real'(env.sb.beat_count) / real'(cycles);
   // Metadata of the stream fetched at least once, prefetches beyond it aside
-  for (int i = 0; i < int'(stream_lines); i += 8) if (stream_mac_seen.exists(cfg.mac_line(lines[i]))) mac_lines++;
-  for (int i = 0; i < int'(stream_lines); i += 64) if (stream_ctr_seen.exists(cfg.ctr_line(lines[i]))) ctr_blocks++;
-  for (int k = 0; k < int'(stream_pages) / 8; k++) if (stream_node_seen.exists(cfg.tree_line(1, k))) level1_nodes++;
+  for (int i = 0; i < int'(stream_lines); i += 8)
+    if (stream_mac_seen.exists(cfg.mac_line(lines[i]))) mac_lines++;
+  for (int i = 0; i < int'(stream_lines); i += 64)
+    if (stream_ctr_seen.exists(cfg.ctr_line(lines[i]))) ctr_blocks++;
+  for (int k = 0; k < int'(stream_pages) / 8; k++)
+    if (stream_node_seen.exists(cfg.tree_line(1, k))) level1_nodes++;
   $display("cold sequential reads: %0d beats in %0d cycles, %0.1f%% of the upstream peak",
            env.sb.beat_count, cycles, 100.0 * fraction);
   $display(
@@ -131,12 +135,22 @@ task throughput_cold();
       stream_engine_writes);
 
   env.check(stream_data_reads == stream_lines && stream_other_reads == 0, "data reads", $sformatf(
-            "%0d data lines read for %0d reads, %0d reads outside the map", stream_data_reads,
-            stream_lines, stream_other_reads));
-  env.check(mac_lines == stream_lines / 8 && ctr_blocks == stream_pages && level1_nodes == stream_pages / 8,
-            "cold start", $sformatf(
-            "%0d of %0d MAC lines, %0d of %0d counter blocks and %0d of %0d level-1 nodes of the stream fetched",
-            mac_lines, stream_lines / 8, ctr_blocks, stream_pages, level1_nodes, stream_pages / 8));
+            "%0d data lines read for %0d reads, %0d reads outside the map",
+            stream_data_reads,
+            stream_lines,
+            stream_other_reads
+            ));
+  env.check(
+      mac_lines == stream_lines / 8 && ctr_blocks == stream_pages && level1_nodes == stream_pages / 8,
+      "cold start", $sformatf(
+      "%0d of %0d MAC lines, %0d of %0d counter blocks and %0d of %0d level-1 nodes of the stream fetched",
+      mac_lines,
+      stream_lines / 8,
+      ctr_blocks,
+      stream_pages,
+      level1_nodes,
+      stream_pages / 8
+      ));
   env.check(stream_near(stream_mac_reads, stream_lines / 8), "MAC line fetches", $sformatf(
             "%0d, expected %0d within 5%% plus 2", stream_mac_reads, stream_lines / 8));
   env.check(stream_near(stream_ctr_reads, stream_pages), "counter block fetches", $sformatf(
@@ -145,3 +159,317 @@ task throughput_cold();
             "%0.3f, target at least 0.800", fraction));
   check_no_fault("throughput_cold");
 endtask
+
+// Wiping
+
+// Rows of the tracker's buffers that are not zero, from the testbench view bound into the
+// tracker. A gate-level netlist has no such view, and a build without it fails the check.
+function bit wipe_view_present();
+`ifdef BM_TB_BUFFER_VIEW
+`ifndef BM_GATE_LEVEL
+  return 1'b1;
+`endif
+`endif
+  return 1'b0;
+endfunction
+
+function int unsigned wipe_nonzero_rows();
+`ifdef BM_TB_BUFFER_VIEW
+`ifndef BM_GATE_LEVEL
+  return tb_top.u_dut.u_req_tracker.u_tb_buffer_view.nonzero_rows();
+`endif
+`endif
+  return 0;
+endfunction
+
+function int unsigned wipe_total_rows();
+`ifdef BM_TB_BUFFER_VIEW
+`ifndef BM_GATE_LEVEL
+  return tb_top.u_dut.u_req_tracker.u_tb_buffer_view.total_rows();
+`endif
+`endif
+  return 0;
+endfunction
+
+// Reads, full writes and partial writes of distinct lines, each with an ID of its own
+task wipe_send_batch(line_t lines[$], int unsigned per_kind);
+  for (int i = 0; i < int'(per_kind); i++) begin
+    bm_tb_txn partial = write_line(lines[3*i+2], 6'(3 * i + 2));
+    partial.fill(60);
+    env.master.send(read_line(lines[3*i], 6'(3 * i)));
+    env.master.send(write_line(lines[3*i+1], 6'(3 * i + 1)));
+    env.master.send(partial);
+  end
+endtask
+
+// Memory holds its responses until every request is accepted, the full writes wait for their
+// B and the reads and merge reads for their data
+task wipe_hold_traffic(string name, line_t lines[$], int unsigned per_kind);
+  env.mem.valid_percent = 0;
+  wipe_send_batch(lines, per_kind);
+  mode_wait_held(name, 2 * per_kind, per_kind);
+endtask
+
+// STATUS polled until the mode change or fail drain is over. CHANGING must not clear while
+// WIPING reads 1, and the wipe must take under 200 cycles, from the first poll that shows
+// WIPING to the first that shows it clear. A wipe too short to be seen between two polls is
+// bounded instead by the last upstream response and the first poll with CHANGING clear.
+task wipe_watch(string name, bit [1:0] final_mode);
+  bit [31:0] status;
+  longint first_set = -1;
+  longint first_clear = -1;
+  longint changing_clear = -1;
+  longint span;
+  int unsigned polls = 0;
+  int unsigned overlap = 0;
+  do begin
+    env.read_status(status);
+    polls++;
+    if (status[5]) begin
+      if (first_set < 0) first_set = env.cycle;
+      if (!status[3]) overlap++;
+    end else if (first_set >= 0 && first_clear < 0) first_clear = env.cycle;
+  end while ((status[3] || status[1:0] != final_mode) && polls < 20_000);
+  changing_clear = env.cycle;
+  if (first_set >= 0) span = (first_clear >= 0 ? first_clear : changing_clear) - first_set;
+  else span = changing_clear - env.sb.last_progress;
+  $display("%s: WIPING %s, wipe at most %0d cycles, CHANGING clear at cycle %0d after %0d polls",
+           name, first_set >= 0 ? "seen" : "not seen", span, changing_clear, polls);
+  env.check(!status[3] && status[1:0] == final_mode, {name, ", drain over"}, $sformatf(
+            "STATUS %h after %0d polls", status, polls));
+  env.check(overlap == 0, {name, ", CHANGING after WIPING"}, $sformatf(
+            "%0d polls read WIPING set with CHANGING clear", overlap));
+  env.check(span < 200, {name, ", wipe time"}, $sformatf("%0d cycles, under 200 expected", span));
+endtask
+
+task wipe_check_buffers(string name, int unsigned rows_before);
+  int unsigned nonzero = wipe_nonzero_rows();
+  int unsigned total = wipe_total_rows();
+  env.check(wipe_view_present(), {name, ", buffer view"},
+            "the tracker's buffer view is not in this testbench build");
+  env.check(rows_before > 0, {name, ", buffers in use"}, $sformatf(
+            "%0d rows not zero when the wipe was started", rows_before));
+  env.check(total > 0 && nonzero == 0, {name, ", buffers wiped"}, $sformatf(
+            "%0d of %0d rows not zero", nonzero, total));
+endtask
+
+// Leaving protected mode with reads, full writes and partial writes in flight
+task wipe_buffers();
+  string name = "wipe_buffers";
+  line_t lines[$];
+  line_t plain_lines[$];
+  int unsigned rows_before;
+  footprint(lines, 4, 12);
+  for (int j = 0; j < 4; j++) plain_lines.push_back(pass_line(70 + j));
+  for (int round = 0; round < 2; round++) begin
+    env.protect();
+    write_all(lines);
+    wipe_hold_traffic(name, lines, 8);
+    rows_before = wipe_nonzero_rows();
+    env.apb.write_ok(REG_CTRL, 32'h1);
+    env.sb.request_mode(MODE_BYPASS, env.cycle);
+    env.mem.valid_percent = 100;
+    wipe_watch(name, 2'd0);
+    wipe_check_buffers(name, rows_before);
+    env.take_event(3, {name, ", MODE_DONE"});
+    env.check(!env.mem.engine_busy(), {name, ", engine drained"},
+              "no engine transaction outstanding once bypass is reported");
+    env.sb.engine_allowed = 0;
+
+    // Bypass traffic over the same lines
+    foreach (plain_lines[i]) send(write_line(plain_lines[i], any_id()));
+    read_all(plain_lines);
+    read_all(lines[0:3]);
+  end
+endtask
+
+// The fail state entered by fail_i with the same traffic in flight
+task wipe_buffers_fail();
+  string name = "wipe_buffers_fail";
+  line_t lines[$];
+  line_t plain_lines[$];
+  int unsigned rows_before;
+  longint raise_cycle;
+  footprint(lines, 4, 12);
+  for (int j = 0; j < 4; j++) plain_lines.push_back(pass_line(80 + j));
+  env.protect();
+  env.apb.write_ok(REG_IRQ_ENABLE, 32'h4);
+  write_all(lines);
+  env.sb.fail_possible = 1;
+  wipe_hold_traffic(name, lines, 8);
+  rows_before = wipe_nonzero_rows();
+  raise_cycle = env.cycle;
+  env.keys.vif.fail = 1;
+  fork
+    wait_fail_irq(2000);
+    begin
+      env.wait_cycles(20);
+      env.mem.valid_percent = 100;
+      wipe_watch(name, 2'd2);
+    end
+  join
+  env.check(fail_irq_seen >= 0 && fail_irq_seen - raise_cycle <= 8, {name, ", fail interrupt"},
+            $sformatf(
+            "fail_i raised at cycle %0d, interrupt seen at %0d with %0d requests in flight",
+            raise_cycle,
+            fail_irq_seen,
+            fail_in_flight
+            ));
+  wipe_check_buffers(name, rows_before);
+  check_fail_status(name);
+  expect_fault_at(name, FAULT_FAIL_INPUT, '0, 1);
+  env.keys.vif.fail = 0;
+  check_fail_service(name, lines[0:3], plain_lines);
+  env.apb.write_ok(REG_IRQ_ENABLE, 32'h0);
+  leave_fail(name);
+endtask
+
+// Fail state while partial writes wait for their old line
+
+// fail_i raised at a different point of the same traffic in each round: before the merge
+// reads return, while they return, and while the writes are downstream
+task fail_partial_writes();
+  string name;
+  line_t lines[$];
+  line_t plain_lines[$];
+  int unsigned delays[4] = '{5, 60, 130, 250};
+  footprint(lines, 4, 12);
+  for (int j = 0; j < 4; j++) plain_lines.push_back(pass_line(90 + j));
+  foreach (delays[round]) begin
+    longint raise_cycle;
+    name = $sformatf("fail_partial_writes round %0d", round);
+    env.protect();
+    env.apb.write_ok(REG_IRQ_ENABLE, 32'h4);
+    write_all(lines);
+    env.sb.fail_possible = 1;
+    for (int i = 0; i < 36; i++) begin
+      bm_tb_txn t = write_line(lines[i], any_id());
+      if (i % 3 != 1) t.fill(i % 3 == 0 ? 50 : 90);
+      t.gap = $urandom_range(2);
+      env.master.send(t);
+      if (i % 4 == 0) env.master.send(read_line(lines[i], any_id()));
+    end
+    env.wait_cycles(delays[round]);
+    raise_cycle = env.cycle;
+    env.keys.vif.fail = 1;
+    watch_fail(20_000);
+    env.check(fail_irq_seen >= 0 && fail_irq_seen - raise_cycle <= 8, {name, ", fail interrupt"},
+              $sformatf(
+              "fail_i raised at cycle %0d, interrupt seen at %0d with %0d requests in flight",
+              raise_cycle,
+              fail_irq_seen,
+              fail_in_flight
+              ));
+    if (fail_irq_seen < 0) return;
+    env.check(fail_in_flight > 0 || round == 3, {name, ", writes in flight"}, $sformatf(
+              "%0d requests outstanding at the fail interrupt", fail_in_flight));
+    env.wait_idle();
+    check_fail_status(name);
+    expect_fault_at(name, FAULT_FAIL_INPUT, '0, 1);
+    env.keys.vif.fail = 0;
+    check_fail_service(name, lines[0:3], plain_lines);
+    env.apb.write_ok(REG_IRQ_ENABLE, 32'h0);
+    leave_fail(name);
+  end
+endtask
+
+// Partial writes whose old line fails
+
+// A partial write merges into a line whose tag check fails, or whose merge read memory answers
+// with SLVERR or DECERR. Each gets SLVERR and changes nothing. Partial writes then queue behind
+// pending full and partial writes to their own lines, with reads between them.
+task partial_write_errors();
+  string name = "partial_write_errors";
+  line_t lines[$];
+  line_t flipped[$];
+  int unsigned errors_before;
+  env.protect();
+  footprint(lines, 2, 16);
+  write_all(lines);
+
+  // Tampered old line
+  for (int i = 0; i < 4; i++) begin
+    flipped.push_back(lines[i]);
+    env.mem.flip(lines[i], 9'($urandom_range(511)));
+    env.sb.mark_bad(lines[i]);
+  end
+  errors_before = env.sb.error_responses;
+  for (int i = 0; i < 4; i++) begin
+    bm_tb_txn t = write_line(lines[i], any_id());
+    t.fill(70);
+    send(t);
+  end
+  env.wait_idle();
+  env.check(env.sb.error_responses - errors_before == 4, {name, ", tampered merge"}, $sformatf(
+            "%0d of 4 partial writes answered SLVERR", env.sb.error_responses - errors_before));
+  read_all(flipped);
+
+  // Merge reads answered with an error
+  errors_before = env.sb.error_responses;
+  for (int i = 4; i < 8; i++) begin
+    bm_tb_txn t = shaped(1, lines[i], 70);
+    env.mem.read_inject[lines[i]] = i % 2 == 0 ? RESP_SLVERR : RESP_DECERR;
+    if (t.wstrb.size() == 4 && t.wstrb[0] == '1 && t.wstrb[1] == '1 && t.wstrb[2] == '1 &&
+        t.wstrb[3] == '1)
+      t.wstrb[0][0] = 1'b0;
+    send(t);
+  end
+  env.wait_idle();
+  env.check(env.sb.error_responses - errors_before == 4, {name, ", merge read error"}, $sformatf(
+            "%0d of 4 partial writes answered with an error", env.sb.error_responses - errors_before
+            ));
+  read_all(lines[4:7]);
+
+  // Tampered lines work again once written whole
+  foreach (flipped[i]) send(write_line(flipped[i], any_id()));
+  env.wait_idle();
+  read_all(flipped);
+
+  // Partial writes behind pending writes to their lines
+  env.sb.keep_log = 1;
+  env.sb.accepted_log.delete();
+  for (int round = 0; round < 20; round++) begin
+    line_t line = lines[8+$urandom_range(lines.size()-9)];
+    bm_tb_txn first = $urandom_range(1) != 0 ? write_line(line, any_id()) : shaped(1, line, 60);
+    send(first, 32);
+    for (int k = 0; k < 3; k++) begin
+      bm_tb_txn t = shaped(1, line, 50);
+      t.gap = $urandom_range(3);
+      send(t, 32);
+      if ($urandom_range(1) != 0) send(read_line(line, any_id()), 32);
+    end
+  end
+  env.wait_idle();
+  env.sb.keep_log = 0;
+  env.check(partial_behind_write() >= 20, {name, ", held partial writes"}, $sformatf(
+            "%0d partial writes accepted while an older write to their line was outstanding",
+            partial_behind_write()
+            ));
+  read_all(lines);
+  check_fault_kind(name, 1);
+endtask
+
+// First recorded fault of the test, whose lines are known
+task check_fault_kind(string name, int unsigned fault_type);
+  bit [31:0] info;
+  bit [39:0] addr;
+  read_fault(info, addr);
+  env.check(info[0] && info[4:1] == 4'(fault_type), {name, ", fault record"}, $sformatf(
+            "FAULT_INFO %h FAULT_ADDR %h, expected type %0d", info, addr, fault_type));
+endtask
+
+function int unsigned partial_behind_write();
+  int unsigned count = 0;
+  foreach (env.sb.accepted_log[i]) begin
+    bm_tb_req q = env.sb.accepted_log[i];
+    if (!q.write || q.cls != REQ_PROT || q.full_strobe) continue;
+    for (int k = 0; k < i; k++) begin
+      bm_tb_req w = env.sb.accepted_log[k];
+      if (w.write && w.cls == REQ_PROT && w.line == q.line && w.done_cycle > q.accept_cycle) begin
+        count++;
+        break;
+      end
+    end
+  end
+  return count;
+endfunction
