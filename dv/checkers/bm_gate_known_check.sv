@@ -27,9 +27,8 @@ module bm_gate_known_check #(
       if ($isunknown({control_i, payload_valid_i}) || $isunknown(payload_i & payload_valid_i)) begin
         unknown_cycles <= unknown_cycles + 1;
         if (unknown_cycles < 10) begin
-          $error("gate: control outputs unknown at cycle %0d after reset: %b %b, payload %s",
-                 checked_cycles + 1, control_i, payload_valid_i[0],
-                 $isunknown(payload_i & payload_valid_i) ? "unknown" : "known");
+          $error("gate: control outputs unknown at cycle %0d after reset: %b, payload unknown %b",
+                 checked_cycles + 1, control_i, $isunknown(payload_i & payload_valid_i));
         end
       end else if ($isunknown(payload_i)) begin
         idle_unknown_cycles <= idle_unknown_cycles + 1;
