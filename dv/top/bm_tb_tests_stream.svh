@@ -78,7 +78,7 @@ endfunction
 function void stream_spread(ref line_t lines[$], input int first_page, input int pages);
   lines.delete();
   for (int p = 0; p < pages; p++)
-  for (int j = 0; j < 8; j++) lines.push_back(cfg.page_line(longint'(first_page + p), 8 * j));
+  for (int j = 0; j < 8; j++) lines.push_back(cfg.page_line(64'(first_page + p), 8 * j));
 endfunction
 
 // The stream is written first, then pushed out of the cache by writes to two other quarters of
@@ -126,7 +126,7 @@ task throughput_cold();
   for (int i = 0; i < int'(stream_lines); i += 64)
     if (stream_ctr_seen.exists(cfg.ctr_line(lines[i]))) ctr_blocks++;
   for (int k = 0; k < int'(stream_pages) / 8; k++)
-    if (stream_node_seen.exists(cfg.tree_line(1, k))) level1_nodes++;
+    if (stream_node_seen.exists(cfg.tree_line(1, 64'(k)))) level1_nodes++;
   $display("cold sequential reads: %0d beats in %0d cycles, %0.1f%% of the upstream peak",
            env.sb.beat_count, cycles, 100.0 * fraction);
   $display(
@@ -333,6 +333,8 @@ task fail_partial_writes();
   line_t lines[$];
   line_t plain_lines[$];
   int unsigned delays[4] = '{5, 60, 130, 250};
+  int unsigned merge_rounds = 0;
+  int unsigned write_rounds = 0;
   footprint(lines, 4, 12);
   for (int j = 0; j < 4; j++) plain_lines.push_back(pass_line(90 + j));
   foreach (delays[round]) begin
@@ -352,6 +354,7 @@ task fail_partial_writes();
     env.wait_cycles(delays[round]);
     raise_cycle = env.cycle;
     env.keys.vif.fail = 1;
+    fail_traffic_in_memory(name, merge_rounds, write_rounds);
     watch_fail(20_000);
     env.check(fail_irq_seen >= 0 && fail_irq_seen - raise_cycle <= 8, {name, ", fail interrupt"},
               $sformatf(
@@ -371,6 +374,25 @@ task fail_partial_writes();
     env.apb.write_ok(REG_IRQ_ENABLE, 32'h0);
     leave_fail(name);
   end
+  env.check(merge_rounds > 0 && write_rounds > 0, "fail_partial_writes, traffic at fail_i",
+            $sformatf(
+            "%0d rounds with merge reads and %0d with protected data writes outstanding downstream",
+            merge_rounds, write_rounds));
+endtask
+
+// Merge reads of partial writes and protected data writes that memory holds at fail_i
+task fail_traffic_in_memory(string name, ref int unsigned merge_rounds,
+                            ref int unsigned write_rounds);
+  int unsigned merges = 0;
+  int unsigned writes = 0;
+  foreach (env.mem.reads[k])
+  if (env.mem.reads[k].owner != null && env.mem.reads[k].owner.write) merges++;
+  foreach (env.mem.b_q[k])
+  if (env.mem.b_q[k].owner != null && env.mem.b_q[k].owner.cls == REQ_PROT) writes++;
+  $display("%s: fail_i with %0d merge reads and %0d data writes outstanding downstream", name,
+           merges, writes);
+  if (merges > 0) merge_rounds++;
+  if (writes > 0) write_rounds++;
 endtask
 
 // Partial writes whose old line fails
