@@ -163,32 +163,29 @@ endtask
 // Wiping
 
 // Rows of the tracker's buffers that are not zero, from the testbench view bound into the
-// tracker. A gate-level netlist has no such view, and a build without it fails the check.
+// tracker. A gate-level netlist has no such view, and fails the check.
 function bit wipe_view_present();
-`ifdef BM_TB_BUFFER_VIEW
-`ifndef BM_GATE_LEVEL
+`ifdef BM_GATE_LEVEL
+  return 1'b0;
+`else
   return 1'b1;
 `endif
-`endif
-  return 1'b0;
 endfunction
 
 function int unsigned wipe_nonzero_rows();
-`ifdef BM_TB_BUFFER_VIEW
-`ifndef BM_GATE_LEVEL
+`ifdef BM_GATE_LEVEL
+  return 0;
+`else
   return tb_top.u_dut.u_req_tracker.u_tb_buffer_view.nonzero_rows();
 `endif
-`endif
-  return 0;
 endfunction
 
 function int unsigned wipe_total_rows();
-`ifdef BM_TB_BUFFER_VIEW
-`ifndef BM_GATE_LEVEL
+`ifdef BM_GATE_LEVEL
+  return 0;
+`else
   return tb_top.u_dut.u_req_tracker.u_tb_buffer_view.total_rows();
 `endif
-`endif
-  return 0;
 endfunction
 
 // Reads, full writes and partial writes of distinct lines, each with an ID of its own
@@ -246,7 +243,7 @@ task wipe_check_buffers(string name, int unsigned rows_before);
   int unsigned nonzero = wipe_nonzero_rows();
   int unsigned total = wipe_total_rows();
   env.check(wipe_view_present(), {name, ", buffer view"},
-            "the tracker's buffer view is not in this testbench build");
+            wipe_view_present() ? "bound into the tracker" : "no buffer view in a gate-level run");
   env.check(rows_before > 0, {name, ", buffers in use"}, $sformatf(
             "%0d rows not zero when the wipe was started", rows_before));
   env.check(total > 0 && nonzero == 0, {name, ", buffers wiped"}, $sformatf(
@@ -377,7 +374,9 @@ task fail_partial_writes();
   env.check(merge_rounds > 0 && write_rounds > 0, "fail_partial_writes, traffic at fail_i",
             $sformatf(
             "%0d rounds with merge reads and %0d with protected data writes outstanding downstream",
-            merge_rounds, write_rounds));
+            merge_rounds,
+            write_rounds
+            ));
 endtask
 
 // Merge reads of partial writes and protected data writes that memory holds at fail_i
@@ -386,9 +385,9 @@ task fail_traffic_in_memory(string name, ref int unsigned merge_rounds,
   int unsigned merges = 0;
   int unsigned writes = 0;
   foreach (env.mem.reads[k])
-  if (env.mem.reads[k].owner != null && env.mem.reads[k].owner.write) merges++;
+    if (env.mem.reads[k].owner != null && env.mem.reads[k].owner.write) merges++;
   foreach (env.mem.b_q[k])
-  if (env.mem.b_q[k].owner != null && env.mem.b_q[k].owner.cls == REQ_PROT) writes++;
+    if (env.mem.b_q[k].owner != null && env.mem.b_q[k].owner.cls == REQ_PROT) writes++;
   $display("%s: fail_i with %0d merge reads and %0d data writes outstanding downstream", name,
            merges, writes);
   if (merges > 0) merge_rounds++;
