@@ -408,7 +408,8 @@ keys anyway.
 
 Wiping. Whenever the keys are zeroized (leaving protected mode, and the fail
 state), the request tracker's buffers, which hold plaintext, ciphertext and
-pads, are overwritten with zeros once the requests in flight have their
+pads, are overwritten with zeros (the stored tags of writes hold neither and
+are not wiped) once the requests in flight have their
 responses. STATUS.WIPING reads 1 while this runs (under 200 cycles from the
 last upstream response), and
 STATUS.CHANGING does not clear before it has finished. A reset does not wipe
@@ -418,7 +419,9 @@ Fail state. ``fail_i`` takes effect three cycles after it is first sampled
 high, and every fault of type 4, 6 or 7, as well as a tamper fault (type 1 or
 5, and type 2 from page re-encryption) while CTRL.FAIL_ON_TAMPER is set,
 enters the fail state at once. STATUS.MODE reads 2 from the first fail cycle,
-EVENTS.FAIL is set and the keys are zeroized in that cycle. A mode change in
+EVENTS.FAIL is set and the keys are zeroized in that cycle. An AR or AW
+whose handshake completes in the first fail cycle is classified in the mode
+before the fail and answered like a request that was in flight at the fail. A mode change in
 progress ends without MODE_DONE or REFUSED. No new AR or AW is accepted (and
 STATUS.CHANGING reads 1) until the requests in flight have their responses
 and the metadata state is invalidated, then traffic is accepted again, with
