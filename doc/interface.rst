@@ -408,12 +408,12 @@ keys anyway.
 
 Wiping. Whenever the keys are zeroized (leaving protected mode, and the fail
 state), the request tracker's buffers, which hold plaintext, ciphertext and
-pads, are overwritten with zeros (the stored tags of writes hold neither and
-are not wiped) once the requests in flight have their
-responses. STATUS.WIPING reads 1 while this runs (under 200 cycles from the
-last upstream response), and
-STATUS.CHANGING does not clear before it has finished. A reset does not wipe
-the buffers, and nothing in them can be read through a port.
+pads, are overwritten with zeros once the requests in flight have their
+responses. The stored tags of writes hold neither and are not wiped.
+STATUS.WIPING reads 1 while the wipe runs (under 200 cycles from the last
+upstream response), and STATUS.CHANGING does not clear before it has
+finished. A reset does not wipe the buffers, and nothing in them can be read
+through a port.
 
 Fail state. ``fail_i`` takes effect three cycles after it is first sampled
 high, and every fault of type 4, 6 or 7, as well as a tamper fault (type 1 or
