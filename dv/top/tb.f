@@ -24,8 +24,12 @@ dv/checkers/bm_meta_cache_checker.sv
 dv/checkers/bm_meta_cache_bind.sv
 dv/checkers/bm_meta_mshr_checker.sv
 dv/checkers/bm_meta_mshr_bind.sv
+dv/checkers/bm_meta_merge_checker.sv
+dv/checkers/bm_meta_merge_bind.sv
 dv/checkers/bm_req_tracker_checker.sv
 dv/checkers/bm_req_tracker_bind.sv
+dv/checkers/bm_req_tracker_progress_checker.sv
+dv/checkers/bm_req_tracker_progress_bind.sv
 dv/checkers/bm_trk_write_checker.sv
 dv/checkers/bm_trk_write_bind.sv
 dv/checkers/bm_pad_share_checker.sv
