@@ -70,20 +70,22 @@ synth:
 	@test -f rtl/bm_top.f || { echo "synth: rtl/bm_top.f is missing"; exit 1; }
 	$(SYNTH_RUN) bm_top rtl/bm_top.f $(BUILD)/synth
 
+# Proof runs of make formal as job:task, longest first, two at a time
+FORMAL_RUNS := bm_req_tracker_full:bmc bm_meta_merge:prove bm_meta_mshr:prove \
+  bm_req_tracker:order bm_meta_merge:cover bm_meta_mshr:cover bm_req_tracker:prove
+FORMAL_JOBS ?= 2
+
 formal:
 	@mkdir -p $(BUILD)/formal
-	@status=0; \
-	for job in formal/*.sby; do \
-	  name=$$(basename $$job .sby); \
-	  if (cd formal && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$name.sby) \
-	      > $(BUILD)/formal/$$name.log 2>&1; then \
-	    grep -E 'DONE \(' $(BUILD)/formal/$$name.log; \
+	@echo $(FORMAL_RUNS) | tr ' ' '\n' | xargs -P $(FORMAL_JOBS) -I{} sh -c '\
+	  job=$${1%%:*}; task=$${1##*:}; log=$(BUILD)/formal/$${job}_$$task.log; \
+	  if (cd formal && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$job $$job.sby $$task) \
+	      > $$log 2>&1; then \
+	    grep -E "DONE \(" $$log; \
 	  else \
-	    tail -n 20 $(BUILD)/formal/$$name.log; \
-	    echo "FAIL   formal $$name"; status=1; \
-	  fi; \
-	done; \
-	exit $$status
+	    tail -n 20 $$log; \
+	    echo "FAIL   formal $$job $$task"; exit 1; \
+	  fi' sh {}
 
 mutants:
 	@SIM_RUN=$(SIM_RUN) scripts/mutant_ci.sh

@@ -117,6 +117,27 @@ module bm_req_tracker_full_props
   logic trk_seq_page_busy;
   logic [1:0] trk_ctrl_decrypted_lines;
 
+  // Configuration: free but held in the free-side tasks, a constant with prompt sides
+  cfg_t cfg;
+
+`ifdef PROMPT_SIDES
+  always_comb begin
+    cfg = '0;
+    cfg.protect = 1'b1;
+    cfg.region_base = 40'h00_4000_0000;
+    cfg.region_log2 = 6'd26;
+    cfg.meta_base = 40'h00_8000_0000;
+    cfg.mac_base_line = line_addr_t'(40'h00_8000_0000 >> LINE_OFFSET_W);
+    cfg.ctr_base_line = line_addr_t'(40'h00_8080_0000 >> LINE_OFFSET_W);
+    for (int level = 1; level < TREE_DEPTH_MAX; level++) begin
+      cfg.tree_base_line[level] = line_addr_t'((40'h00_8090_0000 >> LINE_OFFSET_W) + level * 4096);
+    end
+    cfg.tree_depth = 4'd5;
+  end
+`else
+  assign cfg = cfg_i;
+`endif
+
   bm_req_tracker #(
       .NUM_READ_TRACKERS(N)
   ) u_tracker (
@@ -159,7 +180,7 @@ module bm_req_tracker_full_props
       .s_axi_rdata_o             (s_axi_rdata),
       .s_axi_rresp_o             (s_axi_rresp),
       .s_axi_rlast_o             (s_axi_rlast),
-      .cfg_i                     (cfg_i),
+      .cfg_i                     (cfg),
       .ctrl_trk_accept_i         (ctrl_trk_accept_i),
       .trk_ctrl_idle_o           (trk_ctrl_idle),
       .ctrl_trk_wipe_i           (1'b0),
@@ -767,6 +788,156 @@ module bm_req_tracker_full_props
     assume (!seq_trk_block_valid_i);
   end
 
+`ifdef PROMPT_SIDES
+  // Prompt sides: every ready is high and every side answers in the first cycle its interface
+  // allows. Memory answers reads in the order it took them, so that no ID is passed over.
+
+  localparam int unsigned ORDER_QUEUE = IDS * MEM_QUEUE;
+  localparam int unsigned REQUEST_LIMIT = `REQUEST_LIMIT;
+  localparam int unsigned REQUEST_WINDOW = `REQUEST_WINDOW;
+
+  logic [ORDER_QUEUE-1:0] mem_order_q;
+  logic [$clog2(ORDER_QUEUE+1)-1:0] mem_order_count_q;
+  logic mem_order_pop;
+  logic [SLOTS-1:0] mac_complete;
+  logic [IDS-1:0] b_answerable;
+
+  logic [2:0] requests_q;
+  logic [3:0] window_q;
+  logic window_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      requests_q <= '0;
+      window_q   <= '0;
+    end else begin
+      requests_q <= requests_q + 3'(ar_fire) + 3'(aw_fire);
+      if (window_open) window_q <= window_q + 1'b1;
+    end
+  end
+
+  assign window_open   = window_q < 4'(REQUEST_WINDOW);
+
+  assign mem_order_pop = mem_data_r_valid_i && mem_last;
+  assign mac_complete  = mac_open_q & mac_mask_q & mac_tag_q & mac_data_q;
+
+  for (genvar id = 0; id < IDS; id++) begin : g_b_answerable
+    assign b_answerable[id] = b_count_q[id] != '0 && w_sent_q[b_slot_q[id][0]];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_order_q <= '0;
+      mem_order_count_q <= '0;
+    end else begin
+      if (mem_order_pop) begin
+        for (int k = 0; k < ORDER_QUEUE - 1; k++) mem_order_q[k] <= mem_order_q[k+1];
+      end
+      if (mem_ar_fire) begin
+        mem_order_q[mem_order_count_q-(mem_order_pop?1 : 0)] <= trk_mem_ar.id[0];
+      end
+      mem_order_count_q <= mem_order_count_q + mem_ar_fire - mem_order_pop;
+    end
+  end
+
+  always_comb begin
+    assume (ctr_trk_ready_i);
+    assume (pad_trk_ready_i);
+    assume (mac_trk_mask_ready_i);
+    assume (mac_trk_gen_ready_i);
+    assume (cache_trk_req_ready_i);
+    assume (mem_trk_ar_ready_i);
+    assume (mem_trk_aw_ready_i);
+    assume (mem_trk_w_ready_i);
+    assume (s_axi_rready_i);
+    assume (s_axi_bready_i);
+    assume (s_axi_wvalid_i == (w_bursts_q != '0));
+
+    assume (ctr_trk_valid_i == (ctr_open_q != '0));
+    assume (pad_trk_valid_i == (pad_open_q != '0));
+    assume (mac_trk_result_valid_i == (mac_complete != '0));
+    assume (mac_trk_gen_valid_i == (gen_open_q != '0));
+    assume (cache_trk_rsp_valid_i == (cache_open_q != '0));
+
+    if (!mem_burst_q) assume (mem_order_count_q == '0 || mem_r_pick_id_i == mem_order_q[0]);
+    assume (mem_data_r_valid_i == (mem_count_q[mem_id] != '0
+                                   && (!mem_pass_q[mem_id][0] || trk_mem_pass_rready)));
+    assume (mem_trk_b_valid_i == (b_answerable != '0));
+    if (mem_trk_b_valid_i) assume (b_answerable[mem_b_pick_id_i]);
+
+    // no errors from any side
+    assume (!ctr_trk_rsp_i.err);
+    assume (!cache_trk_rsp_i.err);
+    assume (mem_data_r_i.resp == AXI_RESP_OKAY);
+    assume (mem_trk_b_i.resp == AXI_RESP_OKAY);
+    assume (mac_trk_result_match_i);
+
+    // a few whole-line requests early in the run, with full or half strobes, always accepted
+    assume (s_axi_araddr_i[LINE_OFFSET_W-1:0] == '0);
+    assume (s_axi_awaddr_i[LINE_OFFSET_W-1:0] == '0);
+    assume (s_axi_arsize_i == AXI_SIZE_W'(4));
+    assume (s_axi_awsize_i == AXI_SIZE_W'(4));
+    assume (s_axi_arburst_i == AXI_BURST_INCR);
+    assume (s_axi_awburst_i == AXI_BURST_INCR);
+    assume (4'(requests_q) + 4'(s_axi_arvalid_i) + 4'(s_axi_awvalid_i) <= 4'(REQUEST_LIMIT));
+    assume (ctrl_trk_accept_i);
+    assume (s_axi_wstrb_i == '1 || s_axi_wstrb_i == AXI_STRB_W'(16'h00ff));
+    assume (!s_axi_arvalid_i || ar_hold_q || window_open);
+    assume (!s_axi_awvalid_i || aw_hold_q || window_open);
+  end
+
+  // Progress: the oldest open read and write of each ID are answered within their bounds
+  localparam int unsigned READ_BOUND = `READ_BOUND;
+  localparam int unsigned WRITE_BOUND = `WRITE_BOUND;
+
+  logic [7:0] time_q;
+  logic [IDS-1:0][READ_QUEUE-1:0][7:0] read_time_q;
+  logic [IDS-1:0][WRITES-1:0][7:0] write_time_q;
+  logic [IDS-1:0][7:0] read_age;
+  logic [IDS-1:0][7:0] write_age;
+  logic [IDS-1:0] write_pop;
+
+  for (genvar id = 0; id < IDS; id++) begin : g_age
+    assign write_pop[id] = b_fire && s_axi_bid[0] == id[0] && write_count_q[id] != '0;
+    assign read_age[id]  = time_q - read_time_q[id][0];
+    assign write_age[id] = time_q - write_time_q[id][0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_q <= '0;
+      read_time_q <= '0;
+      write_time_q <= '0;
+    end else begin
+      if (time_q != '1) time_q <= time_q + 1'b1;
+      for (int id = 0; id < IDS; id++) begin
+        if (read_pop[id]) begin
+          for (int k = 0; k < READ_QUEUE - 1; k++) read_time_q[id][k] <= read_time_q[id][k+1];
+        end
+        if (read_push[id]) read_time_q[id][read_count_q[id]-(read_pop[id]?1 : 0)] <= time_q;
+        if (write_pop[id]) write_time_q[id][0] <= write_time_q[id][1];
+        if (aw_fire && s_axi_awid_i[0] == id[0]) begin
+          write_time_q[id][write_count_q[id]-(write_pop[id]?1 : 0)] <= time_q;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      // requests raised in the window are taken by its end, so the depth covers their bound
+      if (!window_open) begin
+        assert (!s_axi_arvalid_i || s_axi_arready);
+        assert (!s_axi_awvalid_i || s_axi_awready);
+      end
+      for (int id = 0; id < IDS; id++) begin
+        assert (read_count_q[id] == '0 || read_age[id] < 8'(READ_BOUND));
+        assert (write_count_q[id] == '0 || write_age[id] < 8'(WRITE_BOUND));
+      end
+    end
+  end
+`endif
+
   // Properties
 
   logic [WRITE_SLOT_W-1:0] ctr_write_slot;
@@ -818,6 +989,32 @@ module bm_req_tracker_full_props
     end
   end
 
+  // A write accepted, its increment sent, a read of its line accepted behind it, the read answered
+  logic [WRITES-1:0] write_increment_q;
+  logic [WRITES-1:0] increment_now;
+  logic [N-1:0] read_behind_increment_q;
+
+  for (genvar w = 0; w < WRITES; w++) begin : g_increment
+    assign increment_now[w] = ctr_fire && ctr_from_write && trk_ctr_req.op == CTR_OP_INCREMENT
+        && ctr_write_slot[0] == w[0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_increment_q <= '0;
+      read_behind_increment_q <= '0;
+    end else begin
+      write_increment_q <= write_increment_q | increment_now;
+      if (aw_fire) write_increment_q[wr_alloc_slot[0]] <= 1'b0;
+      for (int s = 0; s < N; s++) begin
+        if ((read_waits_q[s] & increment_now) != '0) read_behind_increment_q[s] <= 1'b1;
+      end
+      if (ar_fire) begin
+        read_behind_increment_q[rd_alloc_slot] <= (alloc_read_waits & write_increment_q) != '0;
+      end
+    end
+  end
+
   // Reachability of the interesting cases
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -827,6 +1024,8 @@ module bm_req_tracker_full_props
       cover (ctr_fire && ctr_from_write);
       cover (ar_fire && alloc_read_waits != '0);
       cover (aw_fire && alloc_write_waits_read != '0);
+      cover (r_last_fire && s_axi_rresp == AXI_RESP_OKAY
+             && read_behind_increment_q[r_finished_slot]);
     end
   end
 

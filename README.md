@@ -158,9 +158,11 @@ of the test plan are in `dv/coverage/` (53 of 53 hit).
 tracker intake's allocation and same-line dependencies (unbounded) and its
 per-ID order (bounded at 14 cycles), the whole request tracker with 4 read
 trackers, 2 write trackers in use and 2 IDs (response count, per-ID order
-and same-line order, bounded at 10 cycles), and the metadata cache's miss
-registers (one fetch and one fill per miss, unbounded). Every property is
-also a concurrent assertion in a bound checker that the simulator runs.
+and same-line order, bounded at 10 cycles), the metadata cache's miss
+registers (one fetch and one fill per miss, unbounded) and, with the replay
+store behind them, one replay per merged request (unbounded). Every
+property is also a concurrent assertion in a bound checker that the
+simulator runs. Response time within a bound is checked only in simulation.
 
 The mutant table (`dv/mutants/mutants.tsv`) holds 30 deliberate test bugs,
 each applied to a copy of the RTL and run against its named test by
