@@ -33,7 +33,7 @@ sed -i -E '0,/^module bm_top\(/s//module bm_top #(\n    parameter int unsigned M
   "$netlist"
 grep -q 'parameter int unsigned NUM_READ_TRACKERS' "$netlist"
 
-# Testbench without the RTL, its probes and bound checkers, which look inside the units
+# Testbench without the RTL, its probes, views and bound checkers, which look inside the units
 file_list=$out_dir/tb_gate.f
 {
   echo +define+BM_GATE_LEVEL
@@ -41,7 +41,7 @@ file_list=$out_dir/tb_gate.f
   echo "$netlist"
   ls "$platform"/verilog/stdcell/*RVT*.v "$platform/verilog/stdcell/empty.v"
   ls dv/macros/*.sv | grep -v '/ICG'
-  grep -Ev '^-f rtl/|_probe\.sv$|^dv/checkers/' dv/top/tb.f
+  grep -Ev '^-f rtl/|_probe\.sv$|^dv/top/bm_tb_.*_view\.sv$|^dv/checkers/' dv/top/tb.f
   echo dv/checkers/bm_gate_known_check.sv
 } >"$file_list"
 
