@@ -38,8 +38,12 @@ root and the keys are gone.
 
 While ``rst_ni`` is low, and in the first cycle after it rises, no port
 accepts a transfer. Every READY output, ``pready_o`` and ``key_ack_o`` are
-low, and every VALID output is low. From the second cycle after release
-every port works normally.
+low, and every VALID output is low. Every other output except the data and
+address buses (IDs, response codes, last flags, ``prdata_o``, ``pslverr_o``,
+``irq_o``) is known from the first clock edge after ``rst_ni`` falls, whether
+its VALID is asserted or not. Data and address buses are known while their
+VALID is asserted. From the second cycle after release every port works
+normally.
 
 The block forgets every transaction it had on its ports. The neighbours must
 therefore be reset with it. ``rst_ni`` may be asserted while transfers are
@@ -307,15 +311,18 @@ The metadata cache keeps tree nodes beside counter blocks and MAC lines, and
 the tree is write-back like the rest of the metadata. A node on chip has been
 verified or built by the block, so it is trusted, and its memory copy is not
 read while it stays. A node on chip can be dirty, which means that it is newer
-than its memory copy and that its parent holds the entry of the newer version.
-The root counts as on chip and is never written to memory.
+than its memory copy. Its parent keeps the entry of the memory copy until the
+node leaves the cache, when its update walk puts the new entry into the parent
+and the node is written back. The root counts as on chip and is never written
+to memory.
 
 The newest version of a node is its copy on chip if there is one, and
-otherwise its memory copy. Whenever no walk is running and no metadata write
-is outstanding, the newest version of every counter block and node that has
-ever been written matches the entry that the newest version of its parent
-holds for it, and the root holds the entries of the top level. This is the
-invariant the tree keeps. Everything below follows from it.
+otherwise its memory copy. The tree keeps one invariant, from which everything
+below follows. Whenever no walk is running, the eviction buffer is empty and
+no metadata write is outstanding, the memory copy of every counter block and
+node that has ever been written matches the entry that the newest version of
+its parent holds for it (the root for the top level), and a clean copy on
+chip equals its memory copy.
 
 Verify walk
   A counter-block fill reads the counter block and the ancestors below the
@@ -339,16 +346,20 @@ Update walk
   to memory and patches the new entry of the highest of them into the lowest
   ancestor on chip, which becomes dirty, or into the root. The line that left
   the cache is written back after its walk. Rebuilt nodes may be kept on
-  chip, clean, under the rule of a verify walk.
+  chip, clean, under the rule of a verify walk, but only once their writes
+  have their responses and the patch is done.
 
 A tree node is read by at most one walk at a time, and never while a write of
 that node is outstanding, so a walk always reads the newest version. Tampering
 with the memory copy of a node is reported by the first walk that reads that
 copy, a verify walk with fault type 5 and an update walk with fault type 6 and
-the fail state. A memory copy that is overwritten by the block before any walk
-reads it is never used, so a replayed old version of a node whose newer copy
-is on chip, dirty or clean, is never used and is not reported. Tampering with
-a node that no walk reads again is not reported.
+the fail state. A memory copy is not read while the node has a copy on chip.
+A replayed old version of a node whose newer copy is dirty, on chip or in the
+eviction buffer, is overwritten by that copy's write-back and never used, if
+the replay lands before the write-back. A replay under a clean copy on chip
+is reported by the first walk that reads the node after the copy has been
+dropped, unless a write-back overwrites it first. Tampering with a node that
+no walk reads again is not reported.
 
 Dropping a clean node is never visible in data or responses. It only changes
 which node reads reach the downstream port. Dirty nodes that the cache drops
@@ -398,7 +409,8 @@ keys anyway.
 Wiping. Whenever the keys are zeroized (leaving protected mode, and the fail
 state), the request tracker's buffers, which hold plaintext, ciphertext and
 pads, are overwritten with zeros once the requests in flight have their
-responses. STATUS.WIPING reads 1 while this runs (under 200 cycles), and
+responses. STATUS.WIPING reads 1 while this runs (under 200 cycles from the
+last upstream response), and
 STATUS.CHANGING does not clear before it has finished. A reset does not wipe
 the buffers, and nothing in them can be read through a port.
 
@@ -410,12 +422,14 @@ EVENTS.FAIL is set and the keys are zeroized in that cycle. A mode change in
 progress ends without MODE_DONE or REFUSED. No new AR or AW is accepted (and
 STATUS.CHANGING reads 1) until the requests in flight have their responses
 and the metadata state is invalidated, then traffic is accepted again, with
-region accesses answered SLVERR. A metadata or tree write-back that had
-already been handed to the memory port when the fail state began still goes
-out, so at most 16 engine writes (eight eviction-buffer entries and eight
-node writes of update walks) reach the downstream port after the first fail
-cycle, and none once STATUS.CHANGING has cleared. No write-back starts in the
-fail state. In the fail state writes to CTRL and to the
+region accesses answered SLVERR. No write-back starts in the fail state. An
+eviction write-back whose AW is still waiting in the memory port when the
+fail state begins is withdrawn. A write whose AW has been sent downstream
+completes, and so may a node write of an update walk that was already
+waiting in the memory port. At most 16 engine writes (eight eviction-buffer
+entries and eight node writes of update walks) therefore have an AW or W
+transfer on the downstream port after the first fail cycle, and none once
+STATUS.CHANGING has cleared. In the fail state writes to CTRL and to the
 configuration registers answer PSLVERR, EVENTS and IRQ_ENABLE stay writable,
 and key offers are never acknowledged. If ``fail_i`` is still high after a
 reset, the fail state is entered again.
@@ -608,6 +622,11 @@ with RLAST for a read, one B for a write.
 Downstream traffic
 ------------------
 
+The block may read metadata that no request has asked for yet. It prefetches
+MAC lines and the next page's counter block ahead of a sequential stream, and
+may read a few of them past the end of the stream. It never writes a
+metadata line that has not changed.
+
 The memory controller must keep the AXI ordering rules for one ID and must
 not interleave read data of different IDs (read interleaving depth one).
 
@@ -693,7 +712,12 @@ first cycle in which the downstream AR is offered to the downstream RLAST.
 At the 99th percentile over 10,000 random reads it is at most 6 cycles.
 
 Sequential reads reach at least 80% of the upstream port's peak of one beat
-per cycle.
+per cycle. The figure is taken on full-line reads in address order over at
+least 8,192 lines, several IDs in flight, starting with none of the stream's
+counter blocks, MAC lines or tree nodes on chip. The stream then fetches one
+MAC line per 8 lines and one counter block per page as it runs, so the
+downstream port carries ``1 + 1/8 + 1/64`` line reads for each line returned,
+which sets a ceiling near 87.7%.
 
 After 16 idle cycles no register outside the control unit is enabled, and at
 25% random load the AES stage enables are active at most 35% of cycles. The
