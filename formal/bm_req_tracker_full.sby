@@ -5,8 +5,8 @@
 # pending write to its line is accepted at step 4, a write's first counter request comes at
 # step 7, the first OKAY B at step 10 and a write's first increment at step 11.
 # progress: prompt sides and one request, raised in steps 1 to 3 and taken by step 4, answered
-# within 16 cycles, bounded at 21 cycles. It fails: a write with half strobes has no B 16
-# cycles after it was taken.
+# within 16 cycles, bounded at 21 cycles. It fails: a write with half strobes on a beat has no
+# B 16 cycles after it was taken.
 # sequence: prompt sides and two requests, a write, its increment and a read of its line accepted
 # behind it and answered. Not reached within 36 cycles.
 [tasks]
