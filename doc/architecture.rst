@@ -216,6 +216,27 @@ patch rewrites one entry of a pinned node, sets its dirty bit and releases the
 pin, and an unpin releases a pin without a change. The victim choice of a miss
 passes over pinned ways, and a miss whose set has every way pinned waits.
 
+The interface between the cache and the tree engine is as follows. The
+package's ``meta_op_e`` has ``META_OP_PIN_PROBE`` (6) and ``META_OP_UNPIN``
+(7) next to probe, insert and patch, and ``meta_rsp_t`` has an
+``outstanding`` bit, set on a probe answer while the line sits in the
+eviction buffer (from entering it until its B or its drop), whatever ``miss``
+says. Every tree-client request carries its walk slot in ``tag[1:0]``. A
+pinning probe that hits pins the way for that slot, and a slot holds at most
+one pin. A patch writes the masked row of the slot's pinned node through the
+pin's set and way, sets the dirty bit and releases the pin, and answers
+``miss`` only if the slot held no pin. An unpin releases the pin unchanged.
+The update request carries ``cache_tree_update_level_o`` (0 for a counter
+block, 1 to 7 for a node) beside its line, the waiting entry highest in the
+tree is offered first, and ``cache_tree_evict_free_o`` pulses for one cycle
+whenever an eviction entry frees, which tells walks waiting on an outstanding
+line to probe again. Node writes of the tree engine use downstream write
+indices 0 to 7 only. For the top-level testbench, ``dv/top/bm_tb_meta_view.sv``
+is bound into the cache as ``u_tb_meta_view`` with the functions
+``get_line(line_addr, dirty, data)`` (1 when the line is valid and complete
+on chip) and ``in_evict(line_addr)``, and ``dv/top/bm_tb_tree_view.sv`` is
+bound into the tree engine as ``u_tb_tree_view`` with ``root_entry(k)``.
+
 The counter manager prefetches ahead of sequential streams. A request whose
 MAC line follows the previous request's is a stream step, and each step
 prefetches the MAC line six ahead. The first stream step at line 16 or above
