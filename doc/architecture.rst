@@ -226,11 +226,21 @@ pinning probe that hits pins the way for that slot, and a slot holds at most
 one pin. A patch writes the masked row of the slot's pinned node through the
 pin's set and way, sets the dirty bit and releases the pin, and answers
 ``miss`` only if the slot held no pin. An unpin releases the pin unchanged.
-The update request carries ``cache_tree_update_level_o`` (0 for a counter
-block, 1 to 7 for a node) beside its line, the waiting entry highest in the
-tree is offered first, and ``cache_tree_evict_free_o`` pulses for one cycle
-whenever an eviction entry frees, which tells walks waiting on an outstanding
-line to probe again. Node writes of the tree engine use downstream write
+A pinning probe carries the node's level (1 to 7) in ``wdata[3:0]``, and on
+a hit the cache keeps it beside the tag of the way it pins. Only a patch
+makes a node dirty and a patch needs a pin, so every dirty node has its level. The update request carries
+``cache_tree_update_level_o`` (0 for a counter block, 1 to 7 for a node) and
+``cache_tree_update_entry_o`` (the eviction entry) beside its line, and the
+waiting entry highest in the tree is offered first. The four rows of the
+accepted line follow on ``cache_tree_line_valid_o``, and no other update is
+offered until the fourth has gone. Several update walks can be running, so
+the tree engine returns the entry on ``tree_cache_update_entry_i`` with each
+``tree_cache_update_done_i`` pulse (with ``tree_cache_update_drop_i`` asserted
+beside it when the line is to be dropped).
+``cache_tree_evict_free_o`` pulses for one cycle whenever an eviction entry
+frees, which tells walks waiting on an outstanding line to probe again. The
+outstanding bit is taken when the probe is decided, two cycles before its
+answer, so a walk counts the pulses from the cycle its probe is accepted. Node writes of the tree engine use downstream write
 indices 0 to 7 only. For the top-level testbench, ``dv/top/bm_tb_meta_view.sv``
 is bound into the cache as ``u_tb_meta_view`` with the functions
 ``get_line(line_addr, dirty, data)`` (1 when the line is valid and complete
@@ -442,8 +452,12 @@ Outstanding lines
 Inserts
   A verify walk inserts the nodes it verified, and an update walk the nodes it
   rebuilt, clean, in a free way or a clean pseudo-LRU way that is not pinned.
-  Both hold their claims until the inserts are answered, so nobody else can
-  insert or rebuild the same node meanwhile.
+  An update walk inserts only after its node writes have their Bs and its
+  patch is answered. Inserted earlier, a rebuilt node could be patched, made
+  dirty and written back by another walk while the first write is still in
+  flight, with two writes of one line outstanding (W5). Both kinds of walk
+  hold their claims until the inserts are answered, so nobody else can insert
+  or rebuild the same node meanwhile.
 
 Node writes
   Node writes take one of eight write IDs from a pool, and a routing table

@@ -3,10 +3,10 @@
 // decision stage, which looks up the tags, the miss registers and the eviction buffer and updates
 // all of them in the same cycle, so later requests always see the tables as they are. Hits go on
 // to the data RAMs in bm_meta_lookup. A request that must wait for a resource goes back to its
-// client queue and sleeps there until a miss register, buffer entry or replay slot frees.
-// Counter blocks come in only through verify walks of the tree engine and leave only after its
-// update walks. Tree nodes are kept clean: the tree engine probes, inserts and patches them, and
-// every such operation is answered in order through S2 and S3, with miss set when it had no effect.
+// client queue and sleeps there until a miss register, buffer entry, replay slot or pin frees.
+// Counter blocks come in only through verify walks of the tree engine, and dirty counter blocks
+// and tree nodes leave only after its update walks. The tree engine's node operations never wait
+// and are answered in order through S2 and S3, with miss set when they had no effect.
 module bm_meta_cache
   import bm_pkg::*;
 #(
@@ -42,21 +42,25 @@ module bm_meta_cache
     output fault_t cache_ctrl_fault_o,
 
     // Tree engine
-    output logic                        cache_tree_verify_valid_o,
-    output line_addr_t                  cache_tree_verify_line_o,
-    output logic       [           2:0] cache_tree_verify_mshr_o,
-    input  logic                        tree_cache_verify_ready_i,
-    input  logic                        tree_cache_fill_valid_i,
-    input  eng_r_t                      tree_cache_fill_i,
-    output logic                        cache_tree_fill_ready_o,
-    output logic                        cache_tree_update_valid_o,
-    output line_addr_t                  cache_tree_update_line_o,
-    output logic                        cache_tree_update_urgent_o,
-    input  logic                        tree_cache_update_ready_i,
-    output logic                        cache_tree_line_valid_o,
-    output logic       [AXI_DATA_W-1:0] cache_tree_line_data_o,
-    input  logic                        tree_cache_update_done_i,
-    input  logic                        tree_cache_update_drop_i
+    output logic                           cache_tree_verify_valid_o,
+    output line_addr_t                     cache_tree_verify_line_o,
+    output logic       [              2:0] cache_tree_verify_mshr_o,
+    input  logic                           tree_cache_verify_ready_i,
+    input  logic                           tree_cache_fill_valid_i,
+    input  eng_r_t                         tree_cache_fill_i,
+    output logic                           cache_tree_fill_ready_o,
+    output logic                           cache_tree_update_valid_o,
+    output line_addr_t                     cache_tree_update_line_o,
+    output logic       [ TREE_LEVEL_W-1:0] cache_tree_update_level_o,
+    output logic       [EVICT_ENTRY_W-1:0] cache_tree_update_entry_o,
+    output logic                           cache_tree_update_urgent_o,
+    input  logic                           tree_cache_update_ready_i,
+    output logic                           cache_tree_line_valid_o,
+    output logic       [   AXI_DATA_W-1:0] cache_tree_line_data_o,
+    input  logic                           tree_cache_update_done_i,
+    input  logic                           tree_cache_update_drop_i,
+    input  logic       [EVICT_ENTRY_W-1:0] tree_cache_update_entry_i,
+    output logic                           cache_tree_evict_free_o
 );
 
   localparam int unsigned SETS = CACHE_KB * 1024 / (LINE_BYTES * META_WAYS);
@@ -69,13 +73,7 @@ module bm_meta_cache
   localparam int unsigned CLIENT_W = $clog2(NUM_META_CLIENTS);
   localparam int unsigned POOL_DEPTH = 16;
   localparam int unsigned POOL_W = $clog2(POOL_DEPTH);
-  localparam int unsigned REQ_W = $bits(meta_req_t);
-
-  typedef enum logic [1:0] {
-    KIND_REQUEST = 2'd0,
-    KIND_REPLAY  = 2'd1,
-    KIND_INSTALL = 2'd2
-  } kind_e;
+  localparam int unsigned SLOT_W = $clog2(META_PIN_SLOTS);
 
   typedef enum logic [3:0] {
     ACT_STALL   = 4'd0,
@@ -89,7 +87,9 @@ module bm_meta_cache
     ACT_INSTALL = 4'd8,
     ACT_ANSWER  = 4'd9,
     ACT_INSERT  = 4'd10,
-    ACT_APPEND  = 4'd11
+    ACT_APPEND  = 4'd11,
+    ACT_PATCH   = 4'd12,
+    ACT_UNPIN   = 4'd13
   } action_e;
 
   // Unit clock gate
@@ -104,48 +104,16 @@ module bm_meta_cache
       .clk_o        (clk_gated)
   );
 
-  // Client queues
-
-  logic [NUM_META_CLIENTS-1:0] head_valid;
-  meta_req_t head_req[NUM_META_CLIENTS];
-  logic [NUM_META_CLIENTS-1:0] head_pop;
-
-  for (genvar c = 0; c < NUM_META_CLIENTS; c++) begin : g_client
-    logic [REQ_W-1:0] head_bits;
-    logic [1:0] count;
-
-    bm_fifo #(
-        .WIDTH(REQ_W),
-        .DEPTH(2)
-    ) u_queue (
-        .clk_i       (clk_gated),
-        .rst_ni      (rst_ni),
-        .push_valid_i(cli_cache_req_valid_i[c]),
-        .push_data_i (cli_cache_req_i[c]),
-        .push_ready_o(cache_cli_req_ready_o[c]),
-        .pop_valid_o (head_valid[c]),
-        .pop_data_o  (head_bits),
-        .pop_ready_i (head_pop[c]),
-        .count_o     (count)
-    );
-
-    assign head_req[c] = meta_req_t'(head_bits);
-
-    logic unused_count;
-    assign unused_count = ^count;
-  end
-
   // Decision stage register
 
   logic s1_valid_q;
-  kind_e s1_kind_q;
+  meta_kind_e s1_kind_q;
   logic [CLIENT_W-1:0] s1_client_q;
   logic [POOL_W-1:0] s1_pool_q;
   logic [MSHR_W-1:0] s1_mshr_q;
   meta_req_t s1_req_q;
   action_e s1_action;
   logic s1_leave;
-  logic s1_open;
 
   // Replay pool
   logic pool_free_found;
@@ -165,6 +133,7 @@ module bm_meta_cache
   logic [META_WAYS-1:0] way_valid;
   logic [META_WAYS-1:0] way_dirty;
   logic [META_WAYS-1:0][LINE_TAG_W-1:0] way_tag;
+  logic [META_WAYS-1:0][TREE_LEVEL_W-1:0] way_level;
   meta_class_e way_cls[META_WAYS];
   logic hit;
   logic [WAY_W-1:0] hit_way;
@@ -206,6 +175,8 @@ module bm_meta_cache
   logic op_prefetch;
   logic op_insert;
   logic op_patch;
+  logic op_pin_probe;
+  logic op_unpin;
   logic op_node;
   logic s2_ready;
   logic alloc_ok;
@@ -217,7 +188,10 @@ module bm_meta_cache
   assign op_prefetch = (s1_req_q.op == META_OP_PREFETCH);
   assign op_insert = (s1_req_q.op == META_OP_INSERT);
   assign op_patch = (s1_req_q.op == META_OP_PATCH);
-  assign op_node = (s1_req_q.op == META_OP_PROBE) || op_insert || op_patch;
+  assign op_pin_probe = (s1_req_q.op == META_OP_PIN_PROBE);
+  assign op_unpin = (s1_req_q.op == META_OP_UNPIN);
+  assign op_node = (s1_req_q.op == META_OP_PROBE) || op_pin_probe || op_insert || op_patch
+      || op_unpin;
   assign s1_mshr_way = mshr_way[s1_mshr_q];
   assign s1_mshr_err = mshr_err[s1_mshr_q];
 
@@ -242,12 +216,33 @@ module bm_meta_cache
   assign insert_next = insert_open_q && (insert_line_q == query_line)
       && (s1_req_q.word == insert_word_q);
 
+  // Pins: one per walk slot, naming the set and way of the node the slot will patch
+
+  logic [META_PIN_SLOTS-1:0] pin_valid_q;
+  line_addr_t [META_PIN_SLOTS-1:0] pin_line_q;
+  logic [META_PIN_SLOTS-1:0][WAY_W-1:0] pin_way_q;
+  logic [SLOT_W-1:0] s1_slot;
+  logic s1_pinned;
+  logic [META_WAYS-1:0] set_pinned;
+
+  assign s1_slot   = s1_req_q.tag[SLOT_W-1:0];
+  assign s1_pinned = pin_valid_q[s1_slot];
+
+  always_comb begin
+    set_pinned = '0;
+    for (int p = 0; p < META_PIN_SLOTS; p++) begin
+      if (pin_valid_q[p] && pin_line_q[p][SET_W-1:0] == query_set) begin
+        set_pinned[pin_way_q[p]] = 1'b1;
+      end
+    end
+  end
+
   // Node operations never wait for a resource, so they keep their client's order
   always_comb begin
     s1_action = ACT_STALL;
     unique case (s1_kind_q)
-      KIND_INSTALL: s1_action = ACT_INSTALL;
-      KIND_REPLAY:  s1_action = s2_ready ? ACT_REPLAY : ACT_STALL;
+      META_KIND_INSTALL: s1_action = ACT_INSTALL;
+      META_KIND_REPLAY:  s1_action = s2_ready ? ACT_REPLAY : ACT_STALL;
       default: begin
         if (op_node) begin
           if (!s2_ready) begin
@@ -256,6 +251,10 @@ module bm_meta_cache
             s1_action = insert_room ? ACT_INSERT : ACT_ANSWER;
           end else if (op_insert) begin
             s1_action = insert_next ? ACT_APPEND : ACT_ANSWER;
+          end else if (op_patch) begin
+            s1_action = s1_pinned ? ACT_PATCH : ACT_ANSWER;
+          end else if (op_unpin) begin
+            s1_action = ACT_UNPIN;
           end else begin
             s1_action = node_hit ? ACT_HIT : ACT_ANSWER;
           end
@@ -283,7 +282,11 @@ module bm_meta_cache
   logic commit_answer;
   logic commit_insert;
   logic commit_append;
+  logic commit_patch;
+  logic commit_unpin;
   logic insert_last;
+  logic pin_set;
+  logic pin_release;
 
   assign s1_leave = s1_valid_q && (s1_action != ACT_STALL);
   assign commit = s1_leave;
@@ -297,12 +300,11 @@ module bm_meta_cache
   assign commit_answer = commit && (s1_action == ACT_ANSWER);
   assign commit_insert = commit && (s1_action == ACT_INSERT);
   assign commit_append = commit && (s1_action == ACT_APPEND);
+  assign commit_patch = commit && (s1_action == ACT_PATCH);
+  assign commit_unpin = commit && (s1_action == ACT_UNPIN);
+  assign pin_set = commit_hit && op_pin_probe;
+  assign pin_release = (commit_patch || commit_unpin) && s1_pinned;
   assign insert_last = (s1_req_q.word == BEAT_W'(BEATS_PER_LINE - 1));
-
-  for (genvar c = 0; c < NUM_META_CLIENTS; c++) begin : g_pop
-    assign head_pop[c] = commit && (s1_kind_q == KIND_REQUEST) && !commit_bounce
-        && (s1_client_q == CLIENT_W'(c));
-  end
 
   // Table update at the decision set
   logic update_valid;
@@ -313,11 +315,12 @@ module bm_meta_cache
   logic update_touch;
   logic update_tag;
   meta_class_e update_cls;
+  logic [TREE_LEVEL_W-1:0] update_level;
 
   // A node being inserted stays invalid until its last word, so a probe never sees half a node
   always_comb begin
     update_valid = commit_hit || commit_replay || commit_install || commit_alloc || commit_insert
-        || (commit_append && insert_last);
+        || (commit_append && insert_last) || commit_patch;
     update_way = victim_way;
     update_line_valid = 1'b1;
     update_dirty = 1'b0;
@@ -347,11 +350,34 @@ module bm_meta_cache
       update_way   = insert_way_q;
       update_owned = 1'b0;
       update_touch = 1'b0;
+    end else if (commit_patch) begin
+      update_way   = pin_way_q[s1_slot];
+      update_dirty = 1'b1;
+      update_owned = 1'b0;
     end
   end
 
-  assign update_tag = commit_alloc || commit_insert;
-  assign update_cls = commit_insert ? META_CLASS_TREE : s1_req_q.cls;
+  // A pin records the node's level beside its tag, ready for its eviction once a patch dirties it
+  assign update_tag   = commit_alloc || commit_insert || pin_set;
+  assign update_cls   = (commit_insert || pin_set) ? META_CLASS_TREE : s1_req_q.cls;
+  assign update_level = pin_set ? s1_req_q.wdata[TREE_LEVEL_W-1:0] : '0;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_valid_q <= '0;
+    end else if (ctrl_flush_i) begin
+      pin_valid_q <= '0;
+    end else if (pin_set || pin_release) begin
+      pin_valid_q[s1_slot] <= pin_set;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (pin_set) begin
+      pin_line_q[s1_slot] <= query_line;
+      pin_way_q[s1_slot]  <= hit_way;
+    end
+  end
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,7 +407,8 @@ module bm_meta_cache
   logic [1:0] s2_wmask;
   logic reserve_valid;
 
-  assign s2_load = commit_hit || commit_replay || commit_answer || commit_insert || commit_append;
+  assign s2_load = commit_hit || commit_replay || commit_answer || commit_insert || commit_append
+      || commit_patch || commit_unpin;
 
   always_comb begin
     s2_way = s1_mshr_way;
@@ -391,6 +418,8 @@ module bm_meta_cache
       s2_way = node_way;
     end else if (commit_append) begin
       s2_way = insert_way_q;
+    end else if (commit_patch) begin
+      s2_way = pin_way_q[s1_slot];
     end
   end
 
@@ -402,7 +431,6 @@ module bm_meta_cache
   // Lookup and data path. Only client requests look at the tags, so only they read the tag RAM.
 
   logic take_client;
-  logic [CLIENT_W-1:0] client_index;
   logic [SET_W-1:0] load_set;
   logic s2_valid;
   logic [WAY_W-1:0] s2_way_busy;
@@ -438,6 +466,7 @@ module bm_meta_cache
       .query_valid_o        (way_valid),
       .query_dirty_o        (way_dirty),
       .query_tag_o          (way_tag),
+      .query_level_o        (way_level),
       .query_cls_o          (way_cls),
       .query_hit_o          (hit),
       .query_hit_way_o      (hit_way),
@@ -447,6 +476,7 @@ module bm_meta_cache
       .node_way_o           (node_way),
       .reserve_valid_i      (reserve_valid),
       .reserve_way_i        (insert_way_q),
+      .pinned_i             (set_pinned),
       .update_valid_i       (update_valid),
       .update_way_i         (update_way),
       .update_line_valid_i  (update_line_valid),
@@ -454,6 +484,7 @@ module bm_meta_cache
       .update_owned_i       (update_owned),
       .update_tag_i         (update_tag),
       .update_cls_i         (update_cls),
+      .update_level_i       (update_level),
       .update_touch_i       (update_touch),
       .s2_load_i            (s2_load),
       .s2_client_i          (s1_client_q),
@@ -465,6 +496,8 @@ module bm_meta_cache
       .s2_way_i             (s2_way),
       .s2_err_i             (commit_replay && s1_mshr_err),
       .s2_miss_i            (commit_answer),
+      .s2_quiet_i           (commit_unpin),
+      .s2_outstanding_i     (op_node && evict_match),
       .s2_ready_o           (s2_ready),
       .s2_valid_o           (s2_valid),
       .s2_way_o             (s2_way_busy),
@@ -593,6 +626,7 @@ module bm_meta_cache
       .alloc_valid_i             (commit_alloc && victim_dirty),
       .alloc_line_i              ({way_tag[victim_way], query_set}),
       .alloc_cls_i               (way_cls[victim_way]),
+      .alloc_level_i             (way_level[victim_way]),
       .alloc_way_i               (victim_way),
       .take_valid_i              (commit_take),
       .take_index_i              (evict_match_index),
@@ -619,12 +653,16 @@ module bm_meta_cache
       .move_done_mshr_o          (move_done_mshr),
       .cache_tree_update_valid_o (cache_tree_update_valid_o),
       .cache_tree_update_line_o  (cache_tree_update_line_o),
+      .cache_tree_update_level_o (cache_tree_update_level_o),
+      .cache_tree_update_entry_o (cache_tree_update_entry_o),
       .cache_tree_update_urgent_o(cache_tree_update_urgent_o),
       .tree_cache_update_ready_i (tree_cache_update_ready_i),
       .cache_tree_line_valid_o   (cache_tree_line_valid_o),
       .cache_tree_line_data_o    (cache_tree_line_data_o),
       .tree_cache_update_done_i  (tree_cache_update_done_i),
       .tree_cache_update_drop_i  (tree_cache_update_drop_i),
+      .tree_cache_update_entry_i (tree_cache_update_entry_i),
+      .cache_tree_evict_free_o   (cache_tree_evict_free_o),
       .cache_mem_aw_valid_o      (cache_mem_aw_valid_o),
       .cache_mem_aw_o            (cache_mem_aw_o),
       .mem_cache_aw_ready_i      (mem_cache_aw_ready_i),
@@ -638,118 +676,46 @@ module bm_meta_cache
       .busy_o                    (evict_busy)
   );
 
-  // Arbitration into the decision stage: installs, then replays, then clients
-
-  logic [NUM_MSHRS-1:0] install_candidates;
-  logic [NUM_META_CLIENTS-1:0] client_candidates;
-  logic [NUM_META_CLIENTS-1:0] sleep_q;
-  logic install_found;
-  logic [MSHR_W-1:0] install_index;
-  logic [NUM_META_CLIENTS-1:0] client_grant;
-  logic client_found;
-  logic take_install;
-  logic take_replay;
-  logic s1_load;
-
-  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_install_candidate
-    assign install_candidates[m] = mshr_done[m]
-        && !(s1_valid_q && s1_kind_q == KIND_INSTALL && s1_mshr_q == MSHR_W'(m));
-  end
-
-  for (genvar c = 0; c < NUM_META_CLIENTS; c++) begin : g_client_candidate
-    assign client_candidates[c] = head_valid[c] && !sleep_q[c]
-        && !(s1_valid_q && s1_kind_q == KIND_REQUEST && s1_client_q == CLIENT_W'(c));
-  end
-
-  always_comb begin
-    install_found = 1'b0;
-    install_index = '0;
-    for (int m = NUM_MSHRS - 1; m >= 0; m--) begin
-      if (install_candidates[m]) begin
-        install_found = 1'b1;
-        install_index = MSHR_W'(m);
-      end
-    end
-  end
-
-  // An empty stage opens only for a candidate, so its valid flop is not loaded while idle
-  assign s1_open = s1_leave || (!s1_valid_q && (install_found || replay_found || client_found));
-  assign take_install = s1_open && install_found;
-  assign take_replay = s1_open && !install_found && replay_found;
-  assign take_client = s1_open && !install_found && !replay_found && client_found;
-  assign s1_load = take_install || take_replay || take_client;
-  assign load_set = head_req[client_index].line_addr[SET_W-1:0];
-
-  bm_rr_arb #(
-      .NUM_REQS(NUM_META_CLIENTS)
-  ) u_client_arb (
-      .clk_i        (clk_gated),
-      .rst_ni       (rst_ni),
-      .req_i        (client_candidates),
-      .advance_i    (take_client),
-      .grant_o      (client_grant),
-      .grant_index_o(client_index),
-      .grant_valid_o(client_found)
-  );
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-    end else if (ctrl_flush_i) begin
-      s1_valid_q <= 1'b0;
-    end else if (s1_open) begin
-      s1_valid_q <= s1_load;
-    end
-  end
-
-  always_ff @(posedge clk_gated) begin
-    if (s1_load) begin
-      if (take_install) begin
-        s1_kind_q <= KIND_INSTALL;
-        s1_mshr_q <= install_index;
-        s1_req_q <= '{
-            op: META_OP_READ,
-            cls: META_CLASS_MAC,
-            line_addr: mshr_line[install_index],
-            word: '0,
-            wmask: '0,
-            wdata: '0,
-            tag: '0
-        };
-      end else if (take_replay) begin
-        s1_kind_q <= KIND_REPLAY;
-        s1_pool_q <= replay_index;
-        s1_client_q <= replay_client;
-        s1_mshr_q <= replay_mshr;
-        s1_req_q <= replay_req;
-      end else begin
-        s1_kind_q <= KIND_REQUEST;
-        s1_client_q <= client_index;
-        s1_req_q <= head_req[client_index];
-      end
-    end
-  end
-
-  // Sleeping queue heads wake on any event that frees what they wait for
+  // Client queues and the decision stage register
 
   logic wake;
+  logic intake_busy;
 
-  assign wake = mshr_freed || evict_freed || copy_done_valid || commit_replay;
+  assign wake = mshr_freed || evict_freed || copy_done_valid || commit_replay || pin_release;
 
-  for (genvar c = 0; c < NUM_META_CLIENTS; c++) begin : g_sleep
-    logic bounce_here;
-    assign bounce_here = commit_bounce && (s1_client_q == CLIENT_W'(c));
-
-    always_ff @(posedge clk_gated or negedge rst_ni) begin
-      if (!rst_ni) begin
-        sleep_q[c] <= 1'b0;
-      end else if (ctrl_flush_i || wake) begin
-        sleep_q[c] <= 1'b0;
-      end else if (bounce_here) begin
-        sleep_q[c] <= 1'b1;
-      end
-    end
-  end
+  bm_meta_intake #(
+      .SET_W (SET_W),
+      .POOL_W(POOL_W)
+  ) u_intake (
+      .clk_i                (clk_gated),
+      .rst_ni               (rst_ni),
+      .flush_i              (ctrl_flush_i),
+      .cli_cache_req_valid_i(cli_cache_req_valid_i),
+      .cli_cache_req_i      (cli_cache_req_i),
+      .cache_cli_req_ready_o(cache_cli_req_ready_o),
+      .mshr_done_i          (mshr_done),
+      .mshr_line_i          (mshr_line),
+      .replay_found_i       (replay_found),
+      .replay_index_i       (replay_index),
+      .replay_client_i      (replay_client),
+      .replay_mshr_i        (replay_mshr),
+      .replay_req_i         (replay_req),
+      .pin_line_i           (pin_line_q),
+      .pin_set_valid_i      (pin_set),
+      .pin_set_slot_i       (s1_slot),
+      .leave_i              (s1_leave),
+      .bounce_i             (commit_bounce),
+      .wake_i               (wake),
+      .s1_valid_o           (s1_valid_q),
+      .s1_kind_o            (s1_kind_q),
+      .s1_client_o          (s1_client_q),
+      .s1_pool_o            (s1_pool_q),
+      .s1_mshr_o            (s1_mshr_q),
+      .s1_req_o             (s1_req_q),
+      .load_client_o        (take_client),
+      .load_set_o           (load_set),
+      .busy_o               (intake_busy)
+  );
 
   // Requests waiting on a miss register
   bm_meta_replay #(
@@ -770,7 +736,7 @@ module bm_meta_cache
       .alloc_req_i    (s1_req_q),
       .free_valid_i   (commit_replay),
       .wake_valid_i   (commit_install),
-      .exclude_valid_i(s1_valid_q && s1_kind_q == KIND_REPLAY),
+      .exclude_valid_i(s1_valid_q && s1_kind_q == META_KIND_REPLAY),
       .replay_found_o (replay_found),
       .replay_index_o (replay_index),
       .replay_client_o(replay_client),
@@ -832,16 +798,13 @@ module bm_meta_cache
   assign cache_ctrl_fault_valid_o = fault_valid_q;
   assign cache_ctrl_fault_o = fault_q;
 
-  assign cache_ctrl_idle_o = !(|head_valid) && !pool_busy && !s1_valid_q && !lookup_busy
+  assign cache_ctrl_idle_o = !intake_busy && !pool_busy && !s1_valid_q && !lookup_busy
       && !mshr_busy && !evict_busy && !read_fault_pending_q;
 
   // Miss registers and write-backs waiting on memory keep the clock running
   assign clock_enable = (|cli_cache_req_valid_i) || mem_cache_r_valid_i || mem_cache_b_valid_i
-      || tree_cache_fill_valid_i || tree_cache_update_done_i || ctrl_flush_i || (|head_valid)
+      || tree_cache_fill_valid_i || tree_cache_update_done_i || ctrl_flush_i || intake_busy
       || s1_valid_q || pool_busy || lookup_busy || mshr_busy || evict_busy
       || read_fault_pending_q || fault_valid_q;
-
-  logic unused_client_grant;
-  assign unused_client_grant = ^client_grant;
 
 endmodule

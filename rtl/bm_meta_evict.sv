@@ -1,9 +1,10 @@
 // Eviction buffer of the metadata cache. A dirty victim is copied row by row out of its way into
 // the buffer, then written back with one AW and four W beats, and its entry is freed at the B,
-// so a later fill of the line always finds memory up to date. A dirty counter block is first
-// streamed to the tree engine for its update walk, and is locked from the start of the walk until
-// its B, or dropped if the walk failed. A miss that finds its line here before the walk or the
-// write-back is chosen takes it back instead, and the rows are moved into the new way.
+// so a later fill of the line always finds memory up to date. A dirty counter block or tree node
+// is first streamed to the tree engine for its update walk, highest level first, and is locked
+// from the start of the walk until its B, or dropped if the walk failed. Several walks may run at
+// once. A miss that finds its line here before the walk or the write-back is chosen takes it back
+// instead, and the rows are moved into the new way.
 module bm_meta_evict
   import bm_pkg::*;
 #(
@@ -28,13 +29,14 @@ module bm_meta_evict
     output logic       [ENTRY_W-1:0] free_index_o,
 
     // Decision stage commits
-    input  logic                      alloc_valid_i,
-    input  line_addr_t                alloc_line_i,
-    input  meta_class_e               alloc_cls_i,
-    input  logic        [  WAY_W-1:0] alloc_way_i,
-    input  logic                      take_valid_i,
-    input  logic        [ENTRY_W-1:0] take_index_i,
-    output logic                      freed_o,
+    input  logic                           alloc_valid_i,
+    input  line_addr_t                     alloc_line_i,
+    input  meta_class_e                    alloc_cls_i,
+    input  logic        [TREE_LEVEL_W-1:0] alloc_level_i,
+    input  logic        [       WAY_W-1:0] alloc_way_i,
+    input  logic                           take_valid_i,
+    input  logic        [     ENTRY_W-1:0] take_index_i,
+    output logic                           freed_o,
 
     // Victim copies out of the data RAMs
     output logic                                 copy_valid_o,
@@ -61,14 +63,18 @@ module bm_meta_evict
     output logic [    MSHR_W-1:0] move_done_mshr_o,
 
     // Update walks
-    output logic                        cache_tree_update_valid_o,
-    output line_addr_t                  cache_tree_update_line_o,
-    output logic                        cache_tree_update_urgent_o,
-    input  logic                        tree_cache_update_ready_i,
-    output logic                        cache_tree_line_valid_o,
-    output logic       [AXI_DATA_W-1:0] cache_tree_line_data_o,
-    input  logic                        tree_cache_update_done_i,
-    input  logic                        tree_cache_update_drop_i,
+    output logic                          cache_tree_update_valid_o,
+    output line_addr_t                    cache_tree_update_line_o,
+    output logic       [TREE_LEVEL_W-1:0] cache_tree_update_level_o,
+    output logic       [     ENTRY_W-1:0] cache_tree_update_entry_o,
+    output logic                          cache_tree_update_urgent_o,
+    input  logic                          tree_cache_update_ready_i,
+    output logic                          cache_tree_line_valid_o,
+    output logic       [  AXI_DATA_W-1:0] cache_tree_line_data_o,
+    input  logic                          tree_cache_update_done_i,
+    input  logic                          tree_cache_update_drop_i,
+    input  logic       [     ENTRY_W-1:0] tree_cache_update_entry_i,
+    output logic                          cache_tree_evict_free_o,
 
     // Memory
     output logic     cache_mem_aw_valid_o,
@@ -90,20 +96,10 @@ module bm_meta_evict
 
   localparam int unsigned COUNT_W = $clog2(NUM_EVICT_ENTRIES + 1);
 
-  typedef enum logic [2:0] {
-    ENTRY_FREE      = 3'd0,
-    ENTRY_COPY      = 3'd1,
-    ENTRY_QUEUED    = 3'd2,
-    ENTRY_WRITE     = 3'd3,
-    ENTRY_TAKE      = 3'd4,
-    ENTRY_WALK_WAIT = 3'd5,
-    ENTRY_WALK      = 3'd6,
-    ENTRY_WALKED    = 3'd7
-  } entry_state_e;
-
-  entry_state_e [NUM_EVICT_ENTRIES-1:0] state_q;
+  evict_state_e [NUM_EVICT_ENTRIES-1:0] state_q;
   line_addr_t [NUM_EVICT_ENTRIES-1:0] line_q;
   meta_class_e [NUM_EVICT_ENTRIES-1:0] cls_q;
+  logic [NUM_EVICT_ENTRIES-1:0][TREE_LEVEL_W-1:0] level_q;
   logic [NUM_EVICT_ENTRIES-1:0][WAY_W-1:0] way_q;
 
   logic [NUM_EVICT_ENTRIES-1:0] busy;
@@ -112,12 +108,12 @@ module bm_meta_evict
   logic [NUM_EVICT_ENTRIES-1:0] walkable;
 
   for (genvar e = 0; e < NUM_EVICT_ENTRIES; e++) begin : g_status
-    assign busy[e] = (state_q[e] != ENTRY_FREE);
+    assign busy[e] = (state_q[e] != EVICT_FREE);
     assign line_match[e] = busy[e] && (line_q[e] == query_line_i);
     // An entry that the decision stage is looking at may be taken back this cycle
-    assign writable[e] = ((state_q[e] == ENTRY_QUEUED) || (state_q[e] == ENTRY_WALKED))
+    assign writable[e] = ((state_q[e] == EVICT_QUEUED) || (state_q[e] == EVICT_WALKED))
         && !(query_valid_i && line_match[e]);
-    assign walkable[e] = (state_q[e] == ENTRY_WALK_WAIT) && !(query_valid_i && line_match[e]);
+    assign walkable[e] = (state_q[e] == EVICT_WALK_WAIT) && !(query_valid_i && line_match[e]);
   end
 
   always_comb begin
@@ -137,8 +133,8 @@ module bm_meta_evict
     end
   end
 
-  assign match_queued_o = (state_q[match_index_o] == ENTRY_QUEUED)
-      || (state_q[match_index_o] == ENTRY_WALK_WAIT);
+  assign match_queued_o = (state_q[match_index_o] == EVICT_QUEUED)
+      || (state_q[match_index_o] == EVICT_WALK_WAIT);
 
   // Line store
 
@@ -181,7 +177,7 @@ module bm_meta_evict
     copy_found = 1'b0;
     copy_next  = '0;
     for (int e = NUM_EVICT_ENTRIES - 1; e >= 0; e--) begin
-      if (state_q[e] == ENTRY_COPY) begin
+      if (state_q[e] == EVICT_COPY) begin
         copy_found = 1'b1;
         copy_next  = ENTRY_W'(e);
       end
@@ -409,9 +405,14 @@ module bm_meta_evict
   assign move_done_valid_o = move_finish;
   assign move_done_mshr_o = move_mshr_q;
 
-  // Update walks: offer the waiting counter blocks round robin, then stream the chosen one's rows
-  // to the tree engine in the read cycles that the write-back and the moves leave free
+  // Update walks: offer the waiting entry highest in the tree, oldest first among equals, then
+  // stream its rows to the tree engine in the read cycles that the write-back and the moves leave
+  // free. The next offer waits until the last row has gone, so the rows of one line never mix with
+  // another's.
 
+  logic [NUM_EVICT_ENTRIES-1:0][NUM_EVICT_ENTRIES-1:0] older_q;
+  logic [NUM_EVICT_ENTRIES-1:0] walk_candidate;
+  logic [NUM_EVICT_ENTRIES-1:0] walk_beaten;
   logic walk_found;
   logic [ENTRY_W-1:0] walk_next;
   logic walk_start;
@@ -421,21 +422,48 @@ module bm_meta_evict
   logic walk_reads_done_q;
   logic walk_beat_q;
   logic walk_read;
+  logic walk_stream_done;
   logic [COUNT_W-1:0] used_count;
 
-  logic [NUM_EVICT_ENTRIES-1:0] walk_grant;
+  assign walk_candidate = walkable & {NUM_EVICT_ENTRIES{!walk_active_q && !fail_i}};
 
-  bm_rr_arb #(
-      .NUM_REQS(NUM_EVICT_ENTRIES)
-  ) u_walk_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (walkable & {NUM_EVICT_ENTRIES{!walk_active_q}}),
-      .advance_i    (walk_start),
-      .grant_o      (walk_grant),
-      .grant_index_o(walk_next),
-      .grant_valid_o(walk_found)
-  );
+  always_comb begin
+    for (int e = 0; e < NUM_EVICT_ENTRIES; e++) begin
+      walk_beaten[e] = 1'b0;
+      for (int f = 0; f < NUM_EVICT_ENTRIES; f++) begin
+        if (f != e && walk_candidate[f] && ((level_q[f] > level_q[e])
+            || (level_q[f] == level_q[e] && older_q[f][e]))) begin
+          walk_beaten[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    walk_found = 1'b0;
+    walk_next  = '0;
+    for (int e = NUM_EVICT_ENTRIES - 1; e >= 0; e--) begin
+      if (walk_candidate[e] && !walk_beaten[e]) begin
+        walk_found = 1'b1;
+        walk_next  = ENTRY_W'(e);
+      end
+    end
+  end
+
+  // Age order: a new entry is younger than every other
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else if (alloc_valid_i) begin
+      for (int e = 0; e < NUM_EVICT_ENTRIES; e++) begin
+        if (free_index_o == ENTRY_W'(e)) begin
+          older_q[e] <= '0;
+        end else begin
+          older_q[e][free_index_o] <= 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     used_count = '0;
@@ -444,16 +472,16 @@ module bm_meta_evict
     end
   end
 
-  logic unused_walk_grant;
-  assign unused_walk_grant = ^walk_grant;
-
   assign cache_tree_update_valid_o = walk_found;
   assign cache_tree_update_line_o = line_q[walk_next];
+  assign cache_tree_update_level_o = level_q[walk_next];
+  assign cache_tree_update_entry_o = walk_next;
   assign cache_tree_update_urgent_o = (used_count > COUNT_W'(NUM_EVICT_ENTRIES / 2));
   assign walk_start = cache_tree_update_valid_o && tree_cache_update_ready_i;
 
   assign walk_read = walk_active_q && !walk_reads_done_q && !w_read && !move_read
       && !(w_valid_q && !w_fire);
+  assign walk_stream_done = walk_beat_q && walk_reads_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -465,7 +493,7 @@ module bm_meta_evict
       walk_reads_done_q <= 1'b0;
       walk_beat_q <= 1'b0;
     end else begin
-      if (walk_start || tree_cache_update_done_i) begin
+      if (walk_start || walk_stream_done) begin
         walk_active_q <= walk_start;
       end
       if (walk_start || (walk_read && walk_row_q == LAST_ROW)) begin
@@ -518,7 +546,7 @@ module bm_meta_evict
     logic walk_done_here;
 
     assign walk_here = walk_start && (walk_next == ENTRY_W'(e));
-    assign walk_done_here = tree_cache_update_done_i && (walk_entry_q == ENTRY_W'(e));
+    assign walk_done_here = tree_cache_update_done_i && (tree_cache_update_entry_i == ENTRY_W'(e));
     assign alloc_here = alloc_valid_i && (free_index_o == ENTRY_W'(e));
     assign take_here = take_valid_i && (take_index_i == ENTRY_W'(e));
     assign copy_done_here = copy_finish && (copy_entry_q == ENTRY_W'(e));
@@ -529,58 +557,59 @@ module bm_meta_evict
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        state_q[e] <= ENTRY_FREE;
+        state_q[e] <= EVICT_FREE;
       end else if (flush_i) begin
-        state_q[e] <= ENTRY_FREE;
+        state_q[e] <= EVICT_FREE;
       end else begin
         unique case (state_q[e])
-          ENTRY_FREE:  if (alloc_here) state_q[e] <= ENTRY_COPY;
-          ENTRY_COPY: begin
+          EVICT_FREE:  if (alloc_here) state_q[e] <= EVICT_COPY;
+          EVICT_COPY: begin
             if (copy_done_here) begin
-              state_q[e] <= (cls_q[e] == META_CLASS_CTR) ? ENTRY_WALK_WAIT : ENTRY_QUEUED;
+              state_q[e] <= (cls_q[e] == META_CLASS_MAC) ? EVICT_QUEUED : EVICT_WALK_WAIT;
             end
           end
-          ENTRY_WALK_WAIT: begin
+          EVICT_WALK_WAIT: begin
             if (take_here) begin
-              state_q[e] <= ENTRY_TAKE;
+              state_q[e] <= EVICT_TAKE;
             end else if (walk_here) begin
-              state_q[e] <= ENTRY_WALK;
+              state_q[e] <= EVICT_WALK;
             end
           end
-          ENTRY_WALK: begin
+          EVICT_WALK: begin
             if (walk_done_here) begin
-              state_q[e] <= tree_cache_update_drop_i ? ENTRY_FREE : ENTRY_WALKED;
+              state_q[e] <= tree_cache_update_drop_i ? EVICT_FREE : EVICT_WALKED;
             end
           end
-          ENTRY_QUEUED: begin
+          EVICT_QUEUED: begin
             if (take_here) begin
-              state_q[e] <= ENTRY_TAKE;
+              state_q[e] <= EVICT_TAKE;
             end else if (wb_here) begin
-              state_q[e] <= ENTRY_WRITE;
+              state_q[e] <= EVICT_WRITE;
             end else if (fail_i) begin
-              state_q[e] <= ENTRY_FREE;
+              state_q[e] <= EVICT_FREE;
             end
           end
           // The tree already holds this content, so it goes to memory before any later change
-          ENTRY_WALKED: begin
+          EVICT_WALKED: begin
             if (wb_here) begin
-              state_q[e] <= ENTRY_WRITE;
+              state_q[e] <= EVICT_WRITE;
             end else if (fail_i) begin
-              state_q[e] <= ENTRY_FREE;
+              state_q[e] <= EVICT_FREE;
             end
           end
-          ENTRY_WRITE: if (b_done_here || cancel_here) state_q[e] <= ENTRY_FREE;
-          ENTRY_TAKE:  if (move_done_here) state_q[e] <= ENTRY_FREE;
-          default:     state_q[e] <= ENTRY_FREE;
+          EVICT_WRITE: if (b_done_here || cancel_here) state_q[e] <= EVICT_FREE;
+          EVICT_TAKE:  if (move_done_here) state_q[e] <= EVICT_FREE;
+          default:     state_q[e] <= EVICT_FREE;
         endcase
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (alloc_here) begin
-        line_q[e] <= alloc_line_i;
-        cls_q[e]  <= alloc_cls_i;
-        way_q[e]  <= alloc_way_i;
+        line_q[e]  <= alloc_line_i;
+        cls_q[e]   <= alloc_cls_i;
+        level_q[e] <= alloc_level_i;
+        way_q[e]   <= alloc_way_i;
       end
     end
   end
@@ -591,13 +620,27 @@ module bm_meta_evict
   always_comb begin
     fail_drop = 1'b0;
     for (int e = 0; e < NUM_EVICT_ENTRIES; e++) begin
-      if (state_q[e] == ENTRY_QUEUED || state_q[e] == ENTRY_WALKED) fail_drop = fail_i;
+      if (state_q[e] == EVICT_QUEUED || state_q[e] == EVICT_WALKED) fail_drop = fail_i;
     end
   end
 
   assign freed_o = b_here || move_finish || fail_drop || wb_cancel
       || (tree_cache_update_done_i && tree_cache_update_drop_i);
 
-  assign busy_o = (|busy) || aw_valid_q || wb_active_q || w_valid_q || walk_active_q;
+  // Walks waiting on an outstanding line probe again after this
+  logic evict_free_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_free_q <= 1'b0;
+    end else if (freed_o || evict_free_q) begin
+      evict_free_q <= freed_o;
+    end
+  end
+
+  assign cache_tree_evict_free_o = evict_free_q;
+
+  assign busy_o = (|busy) || aw_valid_q || wb_active_q || w_valid_q || walk_active_q
+      || evict_free_q;
 
 endmodule

@@ -23,31 +23,36 @@ module bm_meta_lookup
     input logic [SET_W-1:0] load_set_i,
 
     // Decision stage lookup
-    input  line_addr_t                                  query_line_i,
-    output logic        [META_WAYS-1:0]                 query_valid_o,
-    output logic        [META_WAYS-1:0]                 query_dirty_o,
-    output logic        [META_WAYS-1:0][LINE_TAG_W-1:0] query_tag_o,
-    output meta_class_e                                 query_cls_o    [META_WAYS],
-    output logic                                        query_hit_o,
-    output logic        [    WAY_W-1:0]                 query_hit_way_o,
-    output logic                                        victim_found_o,
-    output logic        [    WAY_W-1:0]                 victim_way_o,
-    output logic                                        node_found_o,
-    output logic        [    WAY_W-1:0]                 node_way_o,
+    input  line_addr_t                                    query_line_i,
+    output logic        [META_WAYS-1:0]                   query_valid_o,
+    output logic        [META_WAYS-1:0]                   query_dirty_o,
+    output logic        [META_WAYS-1:0][  LINE_TAG_W-1:0] query_tag_o,
+    output logic        [META_WAYS-1:0][TREE_LEVEL_W-1:0] query_level_o,
+    output meta_class_e                                   query_cls_o    [META_WAYS],
+    output logic                                          query_hit_o,
+    output logic        [    WAY_W-1:0]                   query_hit_way_o,
+    output logic                                          victim_found_o,
+    output logic        [    WAY_W-1:0]                   victim_way_o,
+    output logic                                          node_found_o,
+    output logic        [    WAY_W-1:0]                   node_way_o,
 
     // Way held by a node insert at the decision stage's set
     input logic             reserve_valid_i,
     input logic [WAY_W-1:0] reserve_way_i,
 
+    // Ways of the decision stage's set pinned by walks
+    input logic [META_WAYS-1:0] pinned_i,
+
     // Table update at the decision stage's set
-    input logic                    update_valid_i,
-    input logic        [WAY_W-1:0] update_way_i,
-    input logic                    update_line_valid_i,
-    input logic                    update_dirty_i,
-    input logic                    update_owned_i,
-    input logic                    update_tag_i,
-    input meta_class_e             update_cls_i,
-    input logic                    update_touch_i,
+    input logic                           update_valid_i,
+    input logic        [       WAY_W-1:0] update_way_i,
+    input logic                           update_line_valid_i,
+    input logic                           update_dirty_i,
+    input logic                           update_owned_i,
+    input logic                           update_tag_i,
+    input meta_class_e                    update_cls_i,
+    input logic        [TREE_LEVEL_W-1:0] update_level_i,
+    input logic                           update_touch_i,
 
     // S2 intake
     input  logic                                s2_load_i,
@@ -60,6 +65,8 @@ module bm_meta_lookup
     input  logic [                   WAY_W-1:0] s2_way_i,
     input  logic                                s2_err_i,
     input  logic                                s2_miss_i,
+    input  logic                                s2_quiet_i,
+    input  logic                                s2_outstanding_i,
     output logic                                s2_ready_o,
 
     // Rows with accesses still to come, for victim copies and fills
@@ -114,6 +121,7 @@ module bm_meta_lookup
   logic [PLRU_W-1:0] query_plru;
   logic [WAY_W-1:0] plru_way;
   logic [META_WAYS-1:0] usable;
+  logic [META_WAYS-1:0] choosable;
   logic [META_WAYS-1:0] usable_free;
   logic [PLRU_W-1:0] touched_plru;
 
@@ -121,22 +129,25 @@ module bm_meta_lookup
   assign query_tag  = query_line_i[LINE_ADDR_W-1:SET_W];
   assign query_plru = plru_q[query_set];
 
-  // Tag RAM. The decision stage writes one way of its own set, and a request loaded in the same
-  // cycle with that set would read the old row, so the written way is forwarded to it.
-  logic [META_WAYS-1:0][LINE_TAG_W-1:0] tag_row;
-  logic [META_WAYS-1:0][LINE_TAG_W-1:0] tag_rdata;
-  logic [META_WAYS-1:0][LINE_TAG_W-1:0] tag_wdata;
+  // Tag RAM, with the tree level of a node beside its tag. The decision stage writes one way of
+  // its own set, and a request loaded in the same cycle with that set would read the old row, so
+  // the written way is forwarded to it.
+  localparam int unsigned TAG_FIELD_W = TREE_LEVEL_W + LINE_TAG_W;
+
+  logic [META_WAYS-1:0][TAG_FIELD_W-1:0] tag_row;
+  logic [META_WAYS-1:0][TAG_FIELD_W-1:0] tag_rdata;
+  logic [META_WAYS-1:0][TAG_FIELD_W-1:0] tag_wdata;
   logic tag_write;
   logic forward;
   logic [META_WAYS-1:0] forward_way_q;
-  logic [LINE_TAG_W-1:0] forward_tag_q;
+  logic [TAG_FIELD_W-1:0] forward_tag_q;
 
   assign tag_write = update_valid_i && update_tag_i;
   assign forward   = tag_write && (load_set_i == query_set);
 
   bm_ram_1r1w #(
       .DEPTH(SETS),
-      .WIDTH(META_WAYS * LINE_TAG_W)
+      .WIDTH(META_WAYS * TAG_FIELD_W)
   ) u_tags (
       .clk_i         (clk_i),
       .read_enable_i (load_valid_i),
@@ -157,27 +168,29 @@ module bm_meta_lookup
 
   always_ff @(posedge clk_i) begin
     if (load_valid_i && forward) begin
-      forward_tag_q <= query_tag;
+      forward_tag_q <= {update_level_i, query_tag};
     end
   end
 
   for (genvar w = 0; w < META_WAYS; w++) begin : g_query
     assign tag_row[w] = forward_way_q[w] ? forward_tag_q : tag_rdata[w];
-    assign tag_wdata[w] = (update_way_i == WAY_W'(w)) ? query_tag : tag_row[w];
+    assign tag_wdata[w] = (update_way_i == WAY_W'(w)) ? {update_level_i, query_tag} : tag_row[w];
     assign query_valid_o[w] = valid_q[query_set][w];
     assign query_dirty_o[w] = dirty_q[query_set][w];
-    assign query_tag_o[w] = tag_row[w];
+    assign query_tag_o[w] = tag_row[w][LINE_TAG_W-1:0];
+    assign query_level_o[w] = tag_row[w][TAG_FIELD_W-1:LINE_TAG_W];
     assign query_cls_o[w] = cls_q[query_set][w];
-    assign query_match[w] = valid_q[query_set][w] && (tag_row[w] == query_tag);
+    assign query_match[w] = valid_q[query_set][w] && (query_tag_o[w] == query_tag);
   end
 
   // A way held by a miss register or by a node insert is neither a hit nor a victim until it is
-  // released
+  // released. A pinned way still hits but is never chosen.
   logic [META_WAYS-1:0] reserved;
 
   assign reserved = reserve_valid_i ? (META_WAYS'(1) << reserve_way_i) : '0;
   assign usable = ~owned_q[query_set] & ~reserved;
-  assign usable_free = usable & ~query_valid_o;
+  assign choosable = usable & ~pinned_i;
+  assign usable_free = choosable & ~query_valid_o;
 
   always_comb begin
     query_hit_o = 1'b0;
@@ -196,13 +209,13 @@ module bm_meta_lookup
   logic [META_WAYS-1:0] usable_mac;
 
   for (genvar w = 0; w < META_WAYS; w++) begin : g_usable_mac
-    assign usable_mac[w] = usable[w] && (query_cls_o[w] == META_CLASS_MAC);
+    assign usable_mac[w] = choosable[w] && (query_cls_o[w] == META_CLASS_MAC);
   end
 
   assign plru_way = query_plru[0] ? {1'b1, query_plru[2]} : {1'b0, query_plru[1]};
 
   always_comb begin
-    victim_found_o = |usable;
+    victim_found_o = |choosable;
     victim_way_o   = plru_way;
     if (|usable_free) begin
       for (int w = META_WAYS - 1; w >= 0; w--) begin
@@ -216,9 +229,9 @@ module bm_meta_lookup
           victim_way_o = WAY_W'(w);
         end
       end
-    end else if (!usable[plru_way]) begin
+    end else if (!choosable[plru_way]) begin
       for (int w = META_WAYS - 1; w >= 0; w--) begin
-        if (usable[w]) begin
+        if (choosable[w]) begin
           victim_way_o = WAY_W'(w);
         end
       end
@@ -230,7 +243,7 @@ module bm_meta_lookup
   // a node, so otherwise the insert is dropped.
   logic usable_clean_plru;
 
-  assign usable_clean_plru = usable[plru_way] && query_valid_o[plru_way]
+  assign usable_clean_plru = choosable[plru_way] && query_valid_o[plru_way]
       && !query_dirty_o[plru_way];
 
   always_comb begin
@@ -310,6 +323,8 @@ module bm_meta_lookup
   logic [ROW_W-1:0] s2_row_q;
   logic s2_err_q;
   logic s2_miss_q;
+  logic s2_quiet_q;
+  logic s2_outstanding_q;
 
   logic s3_valid_q;
   logic [CLIENT_W-1:0] s3_client_q;
@@ -322,6 +337,8 @@ module bm_meta_lookup
   logic [ROW_W-1:0] s3_row_q;
   logic s3_err_q;
   logic s3_miss_q;
+  logic s3_quiet_q;
+  logic s3_outstanding_q;
 
   // RAM port arbitration: fill, S3 write, take-back, victim copy, S2
 
@@ -360,7 +377,7 @@ module bm_meta_lookup
   end
 
   assign s2_full_write = s2_write_q && (s2_wmask_q == 2'b11);
-  assign s2_needs_port = !s2_err_q && !s2_miss_q;
+  assign s2_needs_port = !s2_err_q && !s2_miss_q && !s2_quiet_q;
   assign s2_port = !fill_here[s2_way_q] && !s3_wants[s2_way_q] && !move_here[s2_way_q]
       && !copy_here[s2_way_q];
 
@@ -392,6 +409,8 @@ module bm_meta_lookup
       s2_row_q <= {query_set, s2_word_i};
       s2_err_q <= s2_err_i;
       s2_miss_q <= s2_miss_i;
+      s2_quiet_q <= s2_quiet_i;
+      s2_outstanding_q <= s2_outstanding_i;
     end
   end
 
@@ -416,6 +435,8 @@ module bm_meta_lookup
       s3_row_q <= s2_row_q;
       s3_err_q <= s2_err_q;
       s3_miss_q <= s2_miss_q;
+      s3_quiet_q <= s2_quiet_q;
+      s3_outstanding_q <= s2_outstanding_q;
     end
   end
 
@@ -494,10 +515,11 @@ module bm_meta_lookup
 
   always_ff @(posedge clk_i) begin
     if (s3_done) begin
-      rsp_q.rdata <= (s3_write_q || s3_err_q || s3_miss_q) ? '0 : s3_rdata;
-      rsp_q.tag   <= s3_tag_q;
-      rsp_q.err   <= s3_err_q;
-      rsp_q.miss  <= s3_miss_q;
+      rsp_q.rdata <= (s3_write_q || s3_err_q || s3_miss_q || s3_quiet_q) ? '0 : s3_rdata;
+      rsp_q.tag <= s3_tag_q;
+      rsp_q.err <= s3_err_q;
+      rsp_q.miss <= s3_miss_q;
+      rsp_q.outstanding <= s3_outstanding_q;
     end
   end
 

@@ -58,12 +58,14 @@ package bm_pkg;
   localparam int unsigned META_WAYS = 4;
   localparam int unsigned NUM_MSHRS = 8;
   localparam int unsigned NUM_EVICT_ENTRIES = 8;
+  localparam int unsigned EVICT_ENTRY_W = $clog2(NUM_EVICT_ENTRIES);
   localparam int unsigned META_TAG_W = 6;
   localparam int unsigned META_CLIENT_CTR = 0;
   localparam int unsigned META_CLIENT_TAG = 1;
   localparam int unsigned META_CLIENT_TREE = 2;
   localparam int unsigned META_CLIENT_REENC = 3;
   localparam int unsigned NUM_META_CLIENTS = 4;
+  localparam int unsigned META_PIN_SLOTS = 4;
 
   // Engine-issued downstream traffic
   localparam int unsigned ENG_SRC_CACHE = 0;
@@ -258,17 +260,38 @@ package bm_pkg;
   } eng_b_t;
 
   // Metadata cache client interface
-  // Probe, insert and patch are the tree engine's node operations. They never allocate a miss
-  // register, never make a line dirty and always answer, with miss set when the line was not on
-  // chip or the insert was dropped.
+  // Probe, pinning probe, insert, patch and unpin are the tree engine's node operations. They
+  // never allocate a miss register and always answer, with miss set when they had no effect. The
+  // walk slot travels in tag[1:0], and a pinning probe carries the node's level in wdata[3:0].
   typedef enum logic [2:0] {
-    META_OP_READ     = 3'd0,
-    META_OP_WRITE    = 3'd1,
-    META_OP_PREFETCH = 3'd2,
-    META_OP_PROBE    = 3'd3,
-    META_OP_INSERT   = 3'd4,
-    META_OP_PATCH    = 3'd5
+    META_OP_READ      = 3'd0,
+    META_OP_WRITE     = 3'd1,
+    META_OP_PREFETCH  = 3'd2,
+    META_OP_PROBE     = 3'd3,
+    META_OP_INSERT    = 3'd4,
+    META_OP_PATCH     = 3'd5,
+    META_OP_PIN_PROBE = 3'd6,
+    META_OP_UNPIN     = 3'd7
   } meta_op_e;
+
+  // Eviction-buffer entry states
+  typedef enum logic [2:0] {
+    EVICT_FREE      = 3'd0,
+    EVICT_COPY      = 3'd1,
+    EVICT_QUEUED    = 3'd2,
+    EVICT_WRITE     = 3'd3,
+    EVICT_TAKE      = 3'd4,
+    EVICT_WALK_WAIT = 3'd5,
+    EVICT_WALK      = 3'd6,
+    EVICT_WALKED    = 3'd7
+  } evict_state_e;
+
+  // Work entering the cache's decision stage
+  typedef enum logic [1:0] {
+    META_KIND_REQUEST = 2'd0,
+    META_KIND_REPLAY  = 2'd1,
+    META_KIND_INSTALL = 2'd2
+  } meta_kind_e;
 
   typedef enum logic [1:0] {
     META_CLASS_MAC  = 2'd0,
@@ -291,6 +314,7 @@ package bm_pkg;
     logic [META_TAG_W-1:0] tag;
     logic err;
     logic miss;
+    logic outstanding;
   } meta_rsp_t;
 
   // Counter manager interface

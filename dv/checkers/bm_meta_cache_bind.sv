@@ -27,7 +27,7 @@ bind bm_meta_cache bm_meta_cache_checker u_meta_cache_checker (
     .evict_line(u_evict.line_q),
     .mshr_busy(u_mshr.busy),
     .any_line_valid(|u_lookup.valid_q),
-    .s1_open(s1_open),
+    .s1_open(u_intake.s1_open),
     .s1_valid_q(s1_valid_q),
     .s2_advance(u_lookup.s2_advance),
     .s3_done(u_lookup.s3_done),
@@ -57,17 +57,30 @@ bind bm_meta_cache bm_meta_cache_checker u_meta_cache_checker (
     .mshr_walk(u_mshr.walk_q),
     .ar_issue_walk(u_mshr.ar_issue && u_mshr.walk_q[u_mshr.ar_index]),
     .walk_active(u_evict.walk_active_q),
-    .walk_taken_back(u_evict.take_valid_i && u_evict.walk_active_q
-        && u_evict.take_index_i == u_evict.walk_entry_q),
-    .walk_written_early(u_evict.wb_start && u_evict.walk_active_q
-        && u_evict.wb_next == u_evict.walk_entry_q),
+    .walk_taken_back(u_evict.take_valid_i && u_evict.state_q[u_evict.take_index_i] == bm_pkg::EVICT_WALK),
+    .walk_written_early(u_evict.wb_start && (u_evict.state_q[u_evict.wb_next] == bm_pkg::EVICT_WALK
+        || u_evict.state_q[u_evict.wb_next] == bm_pkg::EVICT_WALK_WAIT)),
+    .done_not_walking(u_evict.state_q[tree_cache_update_entry_i] != bm_pkg::EVICT_WALK
+        || (u_evict.walk_active_q && u_evict.walk_entry_q == tree_cache_update_entry_i)),
+    .walk_candidate(u_evict.walk_candidate),
+    .evict_level(u_evict.level_q),
+    .cache_tree_update_level_o(cache_tree_update_level_o),
     .node_decision(s1_valid_q && op_node),
     .commit_alloc(commit_alloc),
     .commit_merge(commit_merge),
     .commit_bounce(commit_bounce),
+    .commit_insert(commit_insert),
+    .commit_patch(commit_patch),
     .update_valid(update_valid),
     .update_dirty(update_dirty),
+    .update_was_dirty(way_valid[update_way] && way_dirty[update_way]),
     .update_way_cls(way_cls[update_way]),
-    .evict_alloc(u_evict.alloc_valid_i),
-    .evict_alloc_cls(u_evict.alloc_cls_i)
+    .set_pinned(set_pinned),
+    .victim_pinned(set_pinned[victim_way]),
+    .insert_pinned(set_pinned[node_way]),
+    .pin_set(pin_set),
+    .pin_set_again(pin_valid_q[s1_slot]),
+    .patch_on_pin(pin_valid_q[s1_slot] && update_way == pin_way_q[s1_slot]
+        && pin_line_q[s1_slot] == query_line && way_valid[update_way]
+        && way_cls[update_way] == META_CLASS_TREE)
 );

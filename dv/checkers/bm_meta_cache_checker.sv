@@ -2,74 +2,85 @@
 module bm_meta_cache_checker
   import bm_pkg::*;
 (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic                                ctrl_fail_i,
-    input logic        [ NUM_META_CLIENTS-1:0] cli_cache_req_valid_i,
-    input meta_req_t                           cli_cache_req_i          [NUM_META_CLIENTS],
-    input logic        [ NUM_META_CLIENTS-1:0] cache_cli_req_ready_o,
-    input logic        [ NUM_META_CLIENTS-1:0] cache_cli_rsp_valid_o,
-    input meta_rsp_t                           cache_cli_rsp_o          [NUM_META_CLIENTS],
-    input logic                                cache_mem_ar_valid_o,
-    input eng_cmd_t                            cache_mem_ar_o,
-    input logic                                mem_cache_ar_ready_i,
-    input logic                                mem_cache_r_valid_i,
-    input logic        [                  2:0] mem_cache_r_i_index,
-    input logic                                cache_mem_aw_valid_o,
-    input eng_cmd_t                            cache_mem_aw_o,
-    input logic                                mem_cache_aw_ready_i,
-    input logic                                cache_mem_w_valid_o,
-    input eng_w_t                              cache_mem_w_o,
-    input logic                                mem_cache_w_ready_i,
-    input logic                                mem_cache_b_valid_i,
-    input eng_b_t                              mem_cache_b_i,
-    input logic                                ctrl_flush_i,
-    input logic                                cache_ctrl_idle_o,
-    input logic        [NUM_EVICT_ENTRIES-1:0] evict_busy,
-    input line_addr_t  [NUM_EVICT_ENTRIES-1:0] evict_line,
-    input logic        [        NUM_MSHRS-1:0] mshr_busy,
-    input logic                                any_line_valid,
-    input logic                                s1_open,
-    input logic                                s1_valid_q,
-    input logic                                s2_advance,
-    input logic                                s3_done,
-    input logic                                fill_valid,
-    input logic                                move_grant,
-    input logic                                copy_grant,
-    input logic                                ar_issue,
-    input logic                                copy_start,
-    input logic                                writeback_start,
-    input logic                                move_start,
-    input logic                                store_read,
-    input logic                                store_write,
-    input logic                                tag_ram_enable,
-    input logic                                fault_load,
-    input logic                                clock_enable,
-    input logic                                cache_tree_verify_valid_o,
-    input logic                                tree_cache_verify_ready_i,
-    input line_addr_t                          cache_tree_verify_line_o,
-    input logic        [                  2:0] cache_tree_verify_mshr_o,
-    input logic                                tree_cache_fill_valid_i,
-    input eng_r_t                              tree_cache_fill_i,
-    input logic                                cache_tree_fill_ready_o,
-    input logic                                cache_tree_update_valid_o,
-    input logic                                tree_cache_update_ready_i,
-    input logic                                cache_tree_line_valid_o,
-    input logic                                tree_cache_update_done_i,
-    input logic        [        NUM_MSHRS-1:0] mshr_walk,
-    input logic                                ar_issue_walk,
-    input logic                                walk_active,
-    input logic                                walk_taken_back,
-    input logic                                walk_written_early,
-    input logic                                node_decision,
-    input logic                                commit_alloc,
-    input logic                                commit_merge,
-    input logic                                commit_bounce,
-    input logic                                update_valid,
-    input logic                                update_dirty,
-    input meta_class_e                         update_way_cls,
-    input logic                                evict_alloc,
-    input meta_class_e                         evict_alloc_cls
+    input logic clk_i,
+    input logic rst_ni,
+    input logic ctrl_fail_i,
+    input logic [NUM_META_CLIENTS-1:0] cli_cache_req_valid_i,
+    input meta_req_t cli_cache_req_i[NUM_META_CLIENTS],
+    input logic [NUM_META_CLIENTS-1:0] cache_cli_req_ready_o,
+    input logic [NUM_META_CLIENTS-1:0] cache_cli_rsp_valid_o,
+    input meta_rsp_t cache_cli_rsp_o[NUM_META_CLIENTS],
+    input logic cache_mem_ar_valid_o,
+    input eng_cmd_t cache_mem_ar_o,
+    input logic mem_cache_ar_ready_i,
+    input logic mem_cache_r_valid_i,
+    input logic [2:0] mem_cache_r_i_index,
+    input logic cache_mem_aw_valid_o,
+    input eng_cmd_t cache_mem_aw_o,
+    input logic mem_cache_aw_ready_i,
+    input logic cache_mem_w_valid_o,
+    input eng_w_t cache_mem_w_o,
+    input logic mem_cache_w_ready_i,
+    input logic mem_cache_b_valid_i,
+    input eng_b_t mem_cache_b_i,
+    input logic ctrl_flush_i,
+    input logic cache_ctrl_idle_o,
+    input logic [NUM_EVICT_ENTRIES-1:0] evict_busy,
+    input line_addr_t [NUM_EVICT_ENTRIES-1:0] evict_line,
+    input logic [NUM_MSHRS-1:0] mshr_busy,
+    input logic any_line_valid,
+    input logic s1_open,
+    input logic s1_valid_q,
+    input logic s2_advance,
+    input logic s3_done,
+    input logic fill_valid,
+    input logic move_grant,
+    input logic copy_grant,
+    input logic ar_issue,
+    input logic copy_start,
+    input logic writeback_start,
+    input logic move_start,
+    input logic store_read,
+    input logic store_write,
+    input logic tag_ram_enable,
+    input logic fault_load,
+    input logic clock_enable,
+    input logic cache_tree_verify_valid_o,
+    input logic tree_cache_verify_ready_i,
+    input line_addr_t cache_tree_verify_line_o,
+    input logic [2:0] cache_tree_verify_mshr_o,
+    input logic tree_cache_fill_valid_i,
+    input eng_r_t tree_cache_fill_i,
+    input logic cache_tree_fill_ready_o,
+    input logic cache_tree_update_valid_o,
+    input logic tree_cache_update_ready_i,
+    input logic cache_tree_line_valid_o,
+    input logic tree_cache_update_done_i,
+    input logic [NUM_MSHRS-1:0] mshr_walk,
+    input logic ar_issue_walk,
+    input logic walk_active,
+    input logic walk_taken_back,
+    input logic walk_written_early,
+    input logic done_not_walking,
+    input logic [NUM_EVICT_ENTRIES-1:0] walk_candidate,
+    input logic [NUM_EVICT_ENTRIES-1:0][TREE_LEVEL_W-1:0] evict_level,
+    input logic [TREE_LEVEL_W-1:0] cache_tree_update_level_o,
+    input logic node_decision,
+    input logic commit_alloc,
+    input logic commit_merge,
+    input logic commit_bounce,
+    input logic commit_insert,
+    input logic commit_patch,
+    input logic update_valid,
+    input logic update_dirty,
+    input logic update_was_dirty,
+    input meta_class_e update_way_cls,
+    input logic [META_WAYS-1:0] set_pinned,
+    input logic victim_pinned,
+    input logic insert_pinned,
+    input logic pin_set,
+    input logic pin_set_again,
+    input logic patch_on_pin
 );
 
   localparam int unsigned NUM_TAGS = 2 ** META_TAG_W;
@@ -91,7 +102,8 @@ module bm_meta_cache_checker
   logic [NUM_META_CLIENTS-1:0] miss_misplaced;
 
   function automatic logic is_node_op(meta_op_e op);
-    return op == META_OP_PROBE || op == META_OP_INSERT || op == META_OP_PATCH;
+    return op == META_OP_PROBE || op == META_OP_PIN_PROBE || op == META_OP_INSERT
+        || op == META_OP_PATCH || op == META_OP_UNPIN;
   endfunction
 
   always_comb begin
@@ -360,9 +372,9 @@ module bm_meta_cache_checker
   ))
   else $error("verified fill beat changed before it was taken");
 
-  a_one_update_walk :
+  a_one_line_stream :
   assert property (@(posedge clk_i) disable iff (!rst_ni) update_fire |-> !walk_active)
-  else $error("second update walk started");
+  else $error("update walk started while the previous line was still streaming");
 
   a_line_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -371,8 +383,25 @@ module bm_meta_cache_checker
 
   a_update_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tree_cache_update_done_i |-> walk_active && line_beats_q == 3'd4)
-  else $error("update walk finished before it had its line");
+      tree_cache_update_done_i |-> !done_not_walking)
+  else $error("update walk finished for an entry that is not walking or before it had its line");
+
+  // The waiting entry highest in the tree is offered first
+  logic offer_passes_higher;
+
+  always_comb begin
+    offer_passes_higher = 1'b0;
+    for (int e = 0; e < NUM_EVICT_ENTRIES; e++) begin
+      if (walk_candidate[e] && evict_level[e] > cache_tree_update_level_o) begin
+        offer_passes_higher = 1'b1;
+      end
+    end
+  end
+
+  a_update_highest_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cache_tree_update_valid_o |-> !offer_passes_higher)
+  else $error("update offered below a waiting entry higher in the tree");
 
   a_walk_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !walk_taken_back && !walk_written_early)
@@ -384,21 +413,43 @@ module bm_meta_cache_checker
       || cache_tree_line_valid_o |-> clock_enable)
   else $error("tree engine traffic with the clock gate closed");
 
-  // Tree nodes stay clean and never take a miss register, a replay slot or an eviction entry
+  // Node operations never take a miss register or a replay slot, and only a patch dirties a node
   a_node_no_resources :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       node_decision |-> !commit_alloc && !commit_merge && !commit_bounce)
   else $error("node operation allocated a miss register or replay slot, or bounced");
 
-  a_node_never_dirty :
+  a_node_dirty_by_patch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      update_valid && update_dirty |-> update_way_cls != META_CLASS_TREE)
-  else $error("tree node line made dirty");
+      update_valid && update_dirty && !update_was_dirty && update_way_cls == META_CLASS_TREE
+      |-> commit_patch)
+  else $error("tree node made dirty other than by a patch");
 
-  a_node_never_evicted_dirty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      evict_alloc |-> evict_alloc_cls != META_CLASS_TREE)
-  else $error("tree node line entered the eviction buffer");
+  // Pins
+  a_victim_not_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_alloc |-> !victim_pinned)
+  else $error("miss took a pinned way");
+
+  a_insert_not_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_insert |-> !insert_pinned)
+  else $error("node insert took a pinned way");
+
+  a_one_pin_per_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pin_set |-> !pin_set_again)
+  else $error("pinning probe hit for a slot that already holds a pin");
+
+  a_patch_on_pin :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_patch |-> patch_on_pin)
+  else $error("patch wrote a way that is not its slot's valid pinned node");
+
+  c_pin :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pin_set);
+
+  c_patch :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_patch);
+
+  c_pinned_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_alloc && set_pinned != '0);
 
   c_verify_walk :
   cover property (@(posedge clk_i) disable iff (!rst_ni) verify_fire);
