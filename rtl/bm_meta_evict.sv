@@ -573,6 +573,8 @@ module bm_meta_evict
               state_q[e] <= EVICT_TAKE;
             end else if (walk_here) begin
               state_q[e] <= EVICT_WALK;
+            end else if (fail_i) begin
+              state_q[e] <= EVICT_FREE;
             end
           end
           EVICT_WALK: begin
@@ -614,13 +616,16 @@ module bm_meta_evict
     end
   end
 
-  // The fail state drops every entry whose write-back has not started, and a failed walk its own
+  // The fail state drops every entry whose walk or write-back has not started, and a failed walk
+  // its own
   logic fail_drop;
 
   always_comb begin
     fail_drop = 1'b0;
     for (int e = 0; e < NUM_EVICT_ENTRIES; e++) begin
-      if (state_q[e] == EVICT_QUEUED || state_q[e] == EVICT_WALKED) fail_drop = fail_i;
+      if (state_q[e] == EVICT_QUEUED || state_q[e] == EVICT_WALK_WAIT || state_q[e] == EVICT_WALKED) begin
+        fail_drop = fail_i;
+      end
     end
   end
 

@@ -37,9 +37,13 @@ interface meta_cache_if (
   logic tree_fill_ready;
   logic update_valid;
   line_addr_t update_line;
+  logic [TREE_LEVEL_W-1:0] update_level;
+  logic [EVICT_ENTRY_W-1:0] update_entry;
   logic update_urgent;
   logic update_ready;
   logic line_valid;
   logic [AXI_DATA_W-1:0] line_data;
   logic update_done;
+  logic [EVICT_ENTRY_W-1:0] update_done_entry;
+  logic evict_free;
 endinterface

@@ -19,8 +19,23 @@ package meta_cache_tb_pkg;
   endfunction
 
   function automatic bit is_node_op(meta_op_e op);
-    return op == META_OP_PROBE || op == META_OP_INSERT || op == META_OP_PATCH;
+    return op == META_OP_PROBE || op == META_OP_PIN_PROBE || op == META_OP_INSERT
+        || op == META_OP_PATCH || op == META_OP_UNPIN;
   endfunction
+
+  // Every node line has a fixed level, 1 to 7, which its pinning probes carry
+  function automatic logic [TREE_LEVEL_W-1:0] node_level(line_addr_t line);
+    return TREE_LEVEL_W'(1 + line % 7);
+  endfunction
+
+  localparam int unsigned SLOT_W = $clog2(META_PIN_SLOTS);
+
+  // Pin state of a walk slot as the node generator sees it
+  typedef enum int {
+    SLOT_FREE,
+    SLOT_PENDING,
+    SLOT_PINNED
+  } slot_state_e;
 
   // Directed node operations give the miss bit they expect, or EITHER
   localparam int EITHER = 2;
@@ -71,6 +86,20 @@ package meta_cache_tb_pkg;
     int unsigned insert_words;
     line_data_t insert_data;
 
+    // Pins as answered, and as the generator will have left them once its queue has gone out
+    bit pin_valid[META_PIN_SLOTS];
+    line_addr_t pin_line[META_PIN_SLOTS];
+    slot_state_e slot_state[META_PIN_SLOTS];
+    line_addr_t slot_line[META_PIN_SLOTS];
+
+    // Patched nodes, which may leave through the eviction buffer, and lines surely in that buffer
+    // (from the start of their update walk until their B)
+    bit node_patched[line_addr_t];
+    bit in_buffer[line_addr_t];
+    int unsigned outstanding_answers;
+    int unsigned pinned_patches;
+    int unsigned unpins;
+
     function new();
       expected = new();
     endfunction
@@ -118,26 +147,58 @@ package meta_cache_tb_pkg;
     function void node_forget();
       node_held.delete();
       insert_open = 0;
+      in_buffer.delete();
+      foreach (pin_valid[p]) begin
+        pin_valid[p]  = 0;
+        slot_state[p] = SLOT_FREE;
+      end
     endfunction
 
     function bit held(line_addr_t line);
       return node_held.exists(line) && node_held[line];
     endfunction
 
+    function bit pinned(line_addr_t line);
+      foreach (pin_valid[p]) begin
+        if (pin_valid[p] && pin_line[p] == line) return 1;
+      end
+      return 0;
+    endfunction
+
+    function bit buffered(line_addr_t line);
+      return in_buffer.exists(line) && in_buffer[line];
+    endfunction
+
     function void node_answer(meta_req_t request, meta_rsp_t rsp, int expect_miss);
       int need;
       string what;
       line_data_t data;
+      int unsigned slot;
+      line_addr_t line;
+      bit reads;
 
+      slot = int'(request.tag[SLOT_W-1:0]);
+      line = request.line_addr;
+      if (request.op == META_OP_PATCH && pin_valid[slot]) line = pin_line[slot];
+      reads = request.op == META_OP_PROBE || request.op == META_OP_PIN_PROBE;
       what =
-          $sformatf("%s of node %h word %0d", request.op.name(), request.line_addr, request.word);
+          $sformatf("%s of node %h word %0d slot %0d", request.op.name(), line, request.word, slot);
       need = EITHER;
-      if (request.op == META_OP_INSERT && request.word != 0) begin
-        need = (insert_open && insert_line == request.line_addr &&
-                insert_words == int'(request.word)) ? 0 : 1;
-      end else if (request.op != META_OP_INSERT && !held(request.line_addr)) begin
-        need = 1;
-      end
+      unique case (request.op)
+        META_OP_INSERT: begin
+          if (request.word != 0) begin
+            need = (insert_open && insert_line == line && insert_words == int'(request.word)) ? 0 : 1;
+          end else if (pinned(line) || buffered(line)) begin
+            need = 1;
+          end
+        end
+        META_OP_PATCH: need = pin_valid[slot] ? 0 : 1;
+        META_OP_UNPIN: need = 0;
+        default: begin
+          if (pinned(line)) need = 0;
+          else if (!held(line) || buffered(line)) need = 1;
+        end
+      endcase
       checks++;
       if (need != EITHER && int'(rsp.miss) != need) begin
         fail($sformatf("%s answered miss %0d", what, rsp.miss));
@@ -145,43 +206,68 @@ package meta_cache_tb_pkg;
       if (expect_miss != EITHER && int'(rsp.miss) != expect_miss) begin
         fail($sformatf("%s answered miss %0d, the test expects %0d", what, rsp.miss, expect_miss));
       end
-      if (rsp.rdata != '0 && (request.op != META_OP_PROBE || rsp.miss)) begin
+      if (rsp.rdata != '0 && (!reads || rsp.miss)) begin
         fail($sformatf("%s answered with data", what));
       end
 
+      // Outstanding: surely set while a walk or write-back of the line runs, never on a line
+      // that was never dirty, and never beside a hit
+      if (request.op != META_OP_PATCH && request.op != META_OP_UNPIN) begin
+        if (buffered(line) && !rsp.outstanding) begin
+          fail($sformatf("%s not outstanding during its update walk or write-back", what));
+        end
+        if (rsp.outstanding && !(node_patched.exists(line) && node_patched[line])) begin
+          fail($sformatf("%s outstanding, but the node was never dirty", what));
+        end
+        if (rsp.outstanding && !rsp.miss) begin
+          fail($sformatf("%s hit a line that is outstanding", what));
+        end
+        outstanding_answers += int'(rsp.outstanding);
+      end
+
       unique case (request.op)
-        META_OP_PROBE: begin
+        META_OP_PROBE, META_OP_PIN_PROBE: begin
           if (rsp.miss) begin
-            node_held[request.line_addr] = 0;
-          end else if (held(
-                  request.line_addr
-              ) && rsp.rdata != node_data[request.line_addr][request.word]) begin
-            fail($sformatf(
-                 "%s read %h, expected %h",
-                 what,
-                 rsp.rdata,
-                 node_data[request.line_addr][request.word]
+            node_held[line] = 0;
+          end else if (held(line) && rsp.rdata != node_data[line][request.word]) begin
+            fail($sformatf("%s read %h, expected %h", what, rsp.rdata, node_data[line][request.word]
                  ));
+          end else if (!held(line)) begin
+            fail($sformatf("%s hit a node that is not on chip", what));
+          end
+          if (request.op == META_OP_PIN_PROBE) begin
+            if (pin_valid[slot]) fail($sformatf("%s while the slot holds a pin", what));
+            pin_valid[slot] = !rsp.miss;
+            pin_line[slot]  = line;
+            if (slot_state[slot] == SLOT_PENDING) begin
+              slot_state[slot] = rsp.miss ? SLOT_FREE : SLOT_PINNED;
+              slot_line[slot]  = line;
+            end
           end
         end
         META_OP_PATCH: begin
-          if (rsp.miss) begin
-            node_held[request.line_addr] = 0;
-          end else begin
-            data = node_data[request.line_addr];
+          if (!rsp.miss) begin
+            data = node_data[line];
             if (request.wmask[0]) data[request.word][TAG_W-1:0] = request.wdata[TAG_W-1:0];
             if (request.wmask[1]) begin
               data[request.word][AXI_DATA_W-1:TAG_W] = request.wdata[AXI_DATA_W-1:TAG_W];
             end
-            node_data[request.line_addr] = data;
+            node_data[line] = data;
+            node_patched[line] = 1;
+            pinned_patches++;
           end
+          pin_valid[slot] = 0;
+        end
+        META_OP_UNPIN: begin
+          unpins += int'(pin_valid[slot]);
+          pin_valid[slot] = 0;
         end
         default: begin
           if (request.word == 0) begin
             insert_open = !rsp.miss;
             if (!rsp.miss) begin
-              node_held[request.line_addr] = 0;
-              insert_line = request.line_addr;
+              node_held[line] = 0;
+              insert_line = line;
               insert_words = 1;
               insert_data[0] = request.wdata;
             end
@@ -192,8 +278,8 @@ package meta_cache_tb_pkg;
             insert_words++;
             if (insert_words == BEATS_PER_LINE) begin
               insert_open = 0;
-              node_held[request.line_addr] = 1;
-              node_data[request.line_addr] = insert_data;
+              node_held[line] = 1;
+              node_data[line] = insert_data;
             end
           end
         end
@@ -312,12 +398,14 @@ package meta_cache_tb_pkg;
       outstanding--;
     endfunction
 
-    function bit free_tag(output logic [META_TAG_W-1:0] tag);
+    // A node operation keeps its walk slot in the low tag bits
+    function bit free_tag(output logic [META_TAG_W-1:0] tag, input int slot = -1);
       int unsigned start;
       start = $urandom_range(NUM_TAGS - 2, 0);
       for (int unsigned k = 0; k < NUM_TAGS - 1; k++) begin
         int unsigned t;
         t = (start + k) % (NUM_TAGS - 1);
+        if (slot >= 0 && t % META_PIN_SLOTS != slot) continue;
         if (!out_valid[t]) begin
           tag = META_TAG_W'(t);
           return 1;
@@ -366,8 +454,9 @@ package meta_cache_tb_pkg;
       return request;
     endfunction
 
+    // The slot waits in the tag until the request goes out. A pinning probe carries the level.
     function meta_req_t make_node(line_addr_t line, meta_op_e op, logic [BEAT_W-1:0] word,
-                                  logic [1:0] wmask, logic [AXI_DATA_W-1:0] wdata);
+                                  logic [1:0] wmask, logic [AXI_DATA_W-1:0] wdata, int slot = 0);
       meta_req_t request;
       request.op = op;
       request.cls = META_CLASS_TREE;
@@ -375,33 +464,30 @@ package meta_cache_tb_pkg;
       request.word = word;
       request.wmask = wmask;
       request.wdata = wdata;
-      request.tag = PREFETCH_TAG;
+      if (op == META_OP_PIN_PROBE) request.wdata[TREE_LEVEL_W-1:0] = node_level(line);
+      request.tag = META_TAG_W'(slot);
       return request;
     endfunction
 
     function void queue_node(meta_req_t request, int expect_miss);
+      int unsigned slot;
+      slot = int'(request.tag[SLOT_W-1:0]);
+      if (request.op == META_OP_PIN_PROBE) begin
+        sb.slot_state[slot] = SLOT_PENDING;
+      end else if (request.op == META_OP_PATCH || request.op == META_OP_UNPIN) begin
+        sb.slot_state[slot] = SLOT_FREE;
+      end
       node_queue.push_back(request);
       node_expect.push_back(expect_miss);
     endfunction
 
-    // A random node operation. Inserts go out as four words back to back, and now and then one
-    // stops after two words, which the cache must shrug off.
-    function void queue_random_node();
-      line_addr_t  line;
-      int unsigned roll;
-      int unsigned words;
-      line = node_pool[$urandom_range(node_pool.size()-1, 0)];
-      roll = $urandom_range(99, 0);
-      if (roll < 40) begin
-        words = chance(5) ? 2 : BEATS_PER_LINE;
-        for (int unsigned w = 0; w < words; w++) begin
-          queue_node(make_node(line, META_OP_INSERT, BEAT_W'(w), 2'b11, random_word()), EITHER);
-        end
-      end else if (roll < 75) begin
-        queue_node(make_node(
-                   line, META_OP_PROBE, BEAT_W'($urandom_range(BEATS_PER_LINE - 1, 0)), 2'b00, '0),
-                   EITHER);
-      end else begin
+    // A slot that holds a pin lets it go, by a patch or an unpin
+    function void queue_release(int unsigned slot);
+      line_addr_t line;
+      line = sb.slot_line[slot];
+      if (chance(70)) begin
+        // Now and then the patch names another line, which the cache must ignore
+        if (chance(20)) line = node_pool[$urandom_range(node_pool.size()-1, 0)];
         queue_node(make_node(
                    line,
                    META_OP_PATCH,
@@ -411,8 +497,71 @@ package meta_cache_tb_pkg;
                    2'($urandom_range(
                        3, 1
                    )),
-                   random_word()
+                   random_word(),
+                   slot
+                   ), 0);
+      end else begin
+        queue_node(make_node(line, META_OP_UNPIN, '0, 2'b00, '0, slot), 0);
+      end
+    endfunction
+
+    function bit pins_held();
+      foreach (sb.slot_state[p]) begin
+        if (sb.slot_state[p] != SLOT_FREE) return 1;
+      end
+      return 0;
+    endfunction
+
+    // A random node operation of a random slot. Inserts go out as four words back to back, and
+    // now and then one stops after two words, which the cache must shrug off. A slot with a pin
+    // mostly lets it go, and a slot whose pinning probe is still open sends no pin operation.
+    function void queue_random_node();
+      line_addr_t  line;
+      int unsigned roll;
+      int unsigned words;
+      int unsigned slot;
+      slot = $urandom_range(META_PIN_SLOTS - 1, 0);
+      line = node_pool[$urandom_range(node_pool.size()-1, 0)];
+      roll = $urandom_range(99, 0);
+      if (sb.slot_state[slot] == SLOT_PINNED && roll < 60) begin
+        queue_release(slot);
+      end else if (roll < 35) begin
+        words = chance(5) ? 2 : BEATS_PER_LINE;
+        for (int unsigned w = 0; w < words; w++) begin
+          queue_node(make_node(line, META_OP_INSERT, BEAT_W'(w), 2'b11, random_word(), slot),
+                     EITHER);
+        end
+      end else if (roll < 60 || sb.slot_state[slot] != SLOT_FREE) begin
+        queue_node(
+            make_node(
+            line, META_OP_PROBE, BEAT_W'($urandom_range(BEATS_PER_LINE - 1, 0)), 2'b00, '0, slot),
+            EITHER);
+      end else if (roll < 90) begin
+        queue_node(make_node(
+                   line,
+                   META_OP_PIN_PROBE,
+                   BEAT_W'($urandom_range(
+                       BEATS_PER_LINE - 1, 0
+                   )),
+                   2'b00,
+                   random_word(),
+                   slot
                    ), EITHER);
+      end else if (roll < 95) begin
+        queue_node(make_node(
+                   line,
+                   META_OP_PATCH,
+                   BEAT_W'($urandom_range(
+                       BEATS_PER_LINE - 1, 0
+                   )),
+                   2'($urandom_range(
+                       3, 1
+                   )),
+                   random_word(),
+                   slot
+                   ), 1);
+      end else begin
+        queue_node(make_node(line, META_OP_UNPIN, '0, 2'b00, '0, slot), 0);
       end
     endfunction
 
@@ -425,12 +574,22 @@ package meta_cache_tb_pkg;
 
       // Node operations leave back to back, without waiting for answers
       if (node_queue.size() > 0) begin
-        if (!free_tag(tag)) return;
+        if (!free_tag(tag, int'(node_queue[0].tag[SLOT_W-1:0]))) return;
         request = node_queue.pop_front();
         expect_miss = node_expect.pop_front();
         request.tag = tag;
         offer(request, expect_miss);
         return;
+      end
+
+      // Pins never outlive the random traffic, or misses in their sets would wait for good
+      if (to_issue == 0 && node_pool.size() > 0) begin
+        foreach (sb.slot_state[p]) begin
+          if (sb.slot_state[p] == SLOT_PINNED) begin
+            queue_release(p);
+            return;
+          end
+        end
       end
 
       if (directed.size() > 0) begin
@@ -490,10 +649,19 @@ package meta_cache_tb_pkg;
     line_addr_t  line;
   } fault_expect_t;
 
+  typedef struct {
+    logic [EVICT_ENTRY_W-1:0] entry;
+    line_addr_t line;
+    logic [TREE_LEVEL_W-1:0] level;
+    line_data_t data;
+    int unsigned beats;
+    longint due;
+  } update_t;
+
   // Memory on the engine ports: random ready, latency and beat gaps, no read interleaving. It
-  // also stands in for the tree engine: counter-block fills come back on the tree port, and an
-  // update walk takes the streamed line and finishes after a random delay. The tree engine reports
-  // its own failed fills, so those expect no fault from the cache.
+  // also stands in for the tree engine: counter-block fills come back on the tree port, and up to
+  // four update walks take their streamed lines and finish in any order after a random delay. The
+  // tree engine reports its own failed fills, so those expect no fault from the cache.
   class meta_memory;
     virtual meta_cache_if vif;
     scoreboard sb;
@@ -539,15 +707,16 @@ package meta_cache_tb_pkg;
     bit tree_fill_valid;
     eng_r_t tree_fill;
     bit update_ready;
-    bit update_active;
-    line_addr_t update_line;
-    int unsigned update_beats;
-    line_data_t update_data;
-    longint update_due;
+    update_t updates[$];
+    bit update_hold;
     bit update_done;
+    logic [EVICT_ENTRY_W-1:0] update_entry;
     line_data_t walked[line_addr_t];
+    logic [TREE_LEVEL_W-1:0] update_levels[$];
     int unsigned verify_walks;
     int unsigned update_walks;
+    int unsigned node_walks;
+    int unsigned free_pulses;
 
     function new(virtual meta_cache_if vif, scoreboard sb);
       this.vif = vif;
@@ -573,7 +742,8 @@ package meta_cache_tb_pkg;
       walks.delete();
       walk_active = 0;
       foreach (walk_mshr_busy[i]) walk_mshr_busy[i] = 0;
-      update_active = 0;
+      updates.delete();
+      update_levels.delete();
       walked.delete();
       verify_ready = 0;
       tree_fill_valid = 0;
@@ -590,7 +760,7 @@ package meta_cache_tb_pkg;
 
     function bit quiet();
       return fills.size() == 0 && !burst_active && writes.size() == 0 && responses.size() == 0
-          && walks.size() == 0 && !walk_active && !update_active;
+          && walks.size() == 0 && !walk_active && updates.size() == 0;
     endfunction
 
     function void check_fault(fault_t fault);
@@ -647,24 +817,72 @@ package meta_cache_tb_pkg;
         verify_walks++;
       end
 
+      if (vif.evict_free) free_pulses++;
+
+      // The newest walk takes the line beats, and the next offer waits for all four
       if (vif.update_valid && vif.update_ready) begin
-        if (update_active) sb.fail("update walk offered while one is running");
-        update_active = 1;
-        update_line = vif.update_line;
-        update_beats = 0;
-        update_due = 0;
+        update_t update;
+        update.entry = vif.update_entry;
+        update.line  = vif.update_line;
+        update.level = vif.update_level;
+        update.beats = 0;
+        update.due   = 0;
+        if (updates.size() > 0 && updates[$].beats != BEATS_PER_LINE) begin
+          sb.fail("update walk offered while the last line is still streaming");
+        end
+        foreach (updates[u]) begin
+          if (updates[u].entry == update.entry || updates[u].line == update.line) begin
+            sb.fail($sformatf("second update walk for entry %0d line %h", update.entry, update.line
+                    ));
+          end
+        end
+        if (sb.node_lines.exists(update.line)) begin
+          if (update.level != node_level(update.line)) begin
+            sb.fail($sformatf(
+                    "update walk of node %h at level %0d, expected %0d",
+                    update.line,
+                    update.level,
+                    node_level(
+                        update.line
+                    )
+                    ));
+          end
+          if (!(sb.node_patched.exists(update.line) && sb.node_patched[update.line])) begin
+            sb.fail($sformatf("update walk of node %h, which was never patched", update.line));
+          end
+          node_walks++;
+        end else if (update.line % 3 != META_CLASS_CTR || update.level != 0) begin
+          sb.fail($sformatf("update walk of line %h at level %0d", update.line, update.level));
+        end
+        sb.in_buffer[update.line] = 1;
+        updates.push_back(update);
+        update_levels.push_back(update.level);
         update_walks++;
       end
 
       if (vif.line_valid) begin
-        if (!update_active || update_beats == BEATS_PER_LINE) begin
+        if (updates.size() == 0 || updates[$].beats == BEATS_PER_LINE) begin
           sb.fail("line beat without an update walk");
         end else begin
-          update_data[update_beats] = vif.line_data;
-          update_beats++;
-          if (update_beats == BEATS_PER_LINE) begin
-            update_due = cycle + longint'($urandom_range(latency_max, latency_min));
+          update_t update;
+          update = updates[$];
+          update.data[update.beats] = vif.line_data;
+          update.beats++;
+          if (update.beats == BEATS_PER_LINE) begin
+            update.due = cycle + longint'($urandom_range(latency_max, latency_min));
+            if (sb.node_lines.exists(update.line)) begin
+              if (update.data != sb.node_data[update.line]) begin
+                sb.fail($sformatf(
+                        "node %h streamed %h, expected %h",
+                        update.line,
+                        update.data,
+                        sb.node_data[update.line]
+                        ));
+              end
+              sb.node_held[update.line] = 0;
+            end
           end
+          updates[$] = update;
         end
       end
 
@@ -673,11 +891,12 @@ package meta_cache_tb_pkg;
         write.index = vif.aw.index;
         write.line  = vif.aw.line_addr;
         write.beats = 0;
-        if (sb.node_lines.exists(write.line)) begin
-          sb.fail($sformatf("tree node %h written back", write.line));
-        end
-        if (write.line % 3 == META_CLASS_CTR && !walked.exists(write.line)) begin
-          sb.fail($sformatf("counter block %h written back without an update walk", write.line));
+        if ((sb.node_lines.exists(
+                write.line
+            ) || write.line % 3 == META_CLASS_CTR) && !walked.exists(
+                write.line
+            )) begin
+          sb.fail($sformatf("line %h written back without an update walk", write.line));
         end
         if (int'(write.index) < FILL_IDS || write_busy[write.index]) begin
           sb.fail($sformatf("write-back with index %0d", write.index));
@@ -700,7 +919,7 @@ package meta_cache_tb_pkg;
         write.beats++;
         if (write.beats == BEATS_PER_LINE && walked.exists(write.line)) begin
           if (walked[write.line] != write.data) begin
-            sb.fail($sformatf("counter block %h written back unlike its update walk", write.line));
+            sb.fail($sformatf("line %h written back unlike its update walk", write.line));
           end
           walked.delete(write.line);
         end
@@ -756,7 +975,7 @@ package meta_cache_tb_pkg;
 
       // Tree port: verified fills in the cycles without a memory beat, and update walks
       verify_ready = chance(ar_percent);
-      update_ready = !update_active && chance(aw_percent);
+      update_ready = !update_hold && updates.size() < META_PIN_SLOTS && chance(aw_percent);
       tree_fill_valid = 0;
       if (!walk_active && walks.size() > 0 && walks[0].due <= cycle) begin
         walk = walks.pop_front();
@@ -779,10 +998,15 @@ package meta_cache_tb_pkg;
         end
       end
       update_done = 0;
-      if (update_active && update_beats == BEATS_PER_LINE && update_due <= cycle) begin
-        update_done = 1;
-        update_active = 0;
-        walked[update_line] = update_data;
+      if (updates.size() > 0) begin
+        int unsigned pick;
+        pick = $urandom_range(updates.size() - 1, 0);
+        if (updates[pick].beats == BEATS_PER_LINE && updates[pick].due <= cycle) begin
+          update_done = 1;
+          update_entry = updates[pick].entry;
+          walked[updates[pick].line] = updates[pick].data;
+          updates.delete(pick);
+        end
       end
 
       // Write responses; the data lands whatever the response says
@@ -794,8 +1018,9 @@ package meta_cache_tb_pkg;
         b.index = write.index;
         b.resp  = chance(write_error_percent) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         mem.put(write.line, write.data);
-        write_busy[write.index] = 0;
-        write_lines[write.line] = 0;
+        write_busy[write.index]  = 0;
+        write_lines[write.line]  = 0;
+        sb.in_buffer[write.line] = 0;
         writebacks_done++;
         if (b.resp != AXI_RESP_OKAY) begin
           fault_expect_t fault;
@@ -832,7 +1057,8 @@ package meta_cache_tb_pkg;
     function bit clients_done();
       foreach (clients[c]) begin
         if (clients[c].to_issue != 0 || clients[c].directed.size() != 0 ||
-            clients[c].node_queue.size() != 0) begin
+            clients[c].node_queue.size() != 0 ||
+            (clients[c].node_pool.size() != 0 && clients[c].pins_held())) begin
           return 0;
         end
       end

@@ -68,12 +68,16 @@ module tb_meta_cache #(
       .cache_tree_fill_ready_o   (vif.tree_fill_ready),
       .cache_tree_update_valid_o (vif.update_valid),
       .cache_tree_update_line_o  (vif.update_line),
+      .cache_tree_update_level_o (vif.update_level),
+      .cache_tree_update_entry_o (vif.update_entry),
       .cache_tree_update_urgent_o(vif.update_urgent),
       .tree_cache_update_ready_i (vif.update_ready),
       .cache_tree_line_valid_o   (vif.line_valid),
       .cache_tree_line_data_o    (vif.line_data),
       .tree_cache_update_done_i  (vif.update_done),
-      .tree_cache_update_drop_i  (1'b0)
+      .tree_cache_update_drop_i  (1'b0),
+      .tree_cache_update_entry_i (vif.update_done_entry),
+      .cache_tree_evict_free_o   (vif.evict_free)
   );
 
   meta_env env;
@@ -98,6 +102,7 @@ module tb_meta_cache #(
       vif.tree_fill = env.memory.tree_fill;
       vif.update_ready = env.memory.update_ready;
       vif.update_done = env.memory.update_done;
+      vif.update_done_entry = env.memory.update_entry;
       env.resolve();
     end
   end
@@ -118,6 +123,11 @@ module tb_meta_cache #(
   int unsigned seen_probe_miss;
   int unsigned seen_patch_hit;
   int unsigned seen_node_evicted;
+  int unsigned seen_pin;
+  int unsigned seen_unpin;
+  int unsigned seen_pin_wait;
+  int unsigned seen_pin_spared;
+  int unsigned seen_dirty_node_evicted;
 
   always @(negedge clk) begin
     if (vif.rst_n) begin
@@ -137,10 +147,16 @@ module tb_meta_cache #(
                                      dut.s1_req_q.word == 0 && dut.hit);
       seen_probe_hit += int'(dut.commit_hit && dut.s1_req_q.op == META_OP_PROBE);
       seen_probe_miss += int'(dut.commit_answer && dut.s1_req_q.op == META_OP_PROBE);
-      seen_patch_hit += int'(dut.commit_hit && dut.op_patch);
+      seen_patch_hit += int'(dut.commit_patch);
       seen_node_evicted += int'((dut.commit_alloc || dut.commit_insert) &&
                                 dut.way_valid[dut.victim_way] &&
                                 dut.way_cls[dut.victim_way] == META_CLASS_TREE);
+      seen_pin += int'(dut.pin_set);
+      seen_unpin += int'(dut.commit_unpin && dut.s1_pinned);
+      seen_pin_wait += int'(dut.commit_bounce && !dut.victim_found && dut.set_pinned != '0);
+      seen_pin_spared += int'(dut.commit_alloc && dut.set_pinned != '0);
+      seen_dirty_node_evicted += int'(dut.commit_alloc && dut.victim_dirty &&
+                                      dut.way_cls[dut.victim_way] == META_CLASS_TREE);
     end
   end
 
@@ -234,11 +250,50 @@ module tb_meta_cache #(
   endfunction
 
   task automatic node(line_addr_t line, meta_op_e op, int unsigned word, logic [1:0] wmask,
-                      logic [AXI_DATA_W-1:0] wdata, int expect_miss);
+                      logic [AXI_DATA_W-1:0] wdata, int expect_miss, int unsigned slot = 0);
     meta_client client;
     client = env.clients[META_CLIENT_TREE];
-    client.queue_node(client.make_node(line, op, BEAT_W'(word), wmask, wdata), expect_miss);
+    client.queue_node(client.make_node(line, op, BEAT_W'(word), wmask, wdata, slot), expect_miss);
   endtask
+
+  task automatic pin(line_addr_t line, int unsigned slot, int expect_miss);
+    node(line, META_OP_PIN_PROBE, slot % BEATS_PER_LINE, 2'b00, random_word(), expect_miss, slot);
+  endtask
+
+  task automatic patch(line_addr_t line, int unsigned slot, int unsigned word, logic [1:0] wmask,
+                       int expect_miss);
+    node(line, META_OP_PATCH, word, wmask, random_word(), expect_miss, slot);
+  endtask
+
+  task automatic unpin(int unsigned slot);
+    node('0, META_OP_UNPIN, 0, 2'b00, '0, 0, slot);
+  endtask
+
+  // A dirty node: inserted, pinned and patched
+  task automatic dirty_node(line_addr_t line, int unsigned slot);
+    insert(line, 0);
+    pin(line, slot, 0);
+    patch(line, slot, slot % BEATS_PER_LINE, 2'b11, 0);
+  endtask
+
+  function automatic int unsigned dirty_ways(logic [SET_W-1:0] set);
+    return $countones(dut.u_lookup.dirty_q[set] & dut.u_lookup.valid_q[set]);
+  endfunction
+
+  // Node lines of one set whose levels are all different
+  function automatic void level_nodes(logic [TAG_W-1:0] first, logic [SET_W-1:0] set,
+                                      int unsigned count, ref line_addr_t picked[$]);
+    logic [TAG_W-1:0] tag;
+    bit used[int unsigned];
+    tag = first;
+    while (picked.size() < count) begin
+      if (!used.exists(int'(node_level(make_line(tag, set))))) begin
+        used[int'(node_level(make_line(tag, set)))] = 1;
+        picked.push_back(node_line(tag, set));
+      end
+      tag++;
+    end
+  endfunction
 
   task automatic insert(line_addr_t line, int expect_miss);
     for (int unsigned w = 0; w < BEATS_PER_LINE; w++) begin
@@ -426,12 +481,14 @@ module tb_meta_cache #(
 
     // Node operations on one set of an empty cache. Every line is clean here, so the flush
     // loses nothing.
+    env.clients[META_CLIENT_TREE].node_pool.delete();
     begin
       line_addr_t nodes[$];
       line_addr_t counters[$];
       logic [SET_W-1:0] node_set;
       int unsigned writebacks_before;
       int unsigned evicted_before;
+      int unsigned node_walks_before;
 
       flush_cache();
       node_set = sets_used[0];
@@ -458,35 +515,60 @@ module tb_meta_cache #(
       node(nodes[2], META_OP_INSERT, 3, 2'b11, random_word(), 1);
       probe(nodes[2], 0, 1);
 
-      // A node on chip is not inserted again, and patches change only their halves
+      // A node on chip is not inserted again. A patch needs its slot's pin, writes only its
+      // halves into the pinned node whatever line it names, and releases the pin.
       insert(nodes[0], 1);
       probe(nodes[0], 1, 0);
-      node(nodes[0], META_OP_PATCH, 2, 2'b01, random_word(), 0);
+      patch(nodes[0], 0, 2, 2'b01, 1);
+      pin(nodes[3], 2, 1);
+      patch(nodes[3], 2, 0, 2'b11, 1);
+      pin(nodes[0], 0, 0);
+      patch(nodes[0], 0, 2, 2'b01, 0);
       probe(nodes[0], 2, 0);
-      node(nodes[0], META_OP_PATCH, 3, 2'b10, random_word(), 0);
+      patch(nodes[0], 0, 2, 2'b01, 1);
+      pin(nodes[0], 1, 0);
+      patch(nodes[1], 1, 3, 2'b10, 0);
       probe(nodes[0], 3, 0);
-      node(nodes[3], META_OP_PATCH, 0, 2'b11, random_word(), 1);
+      probe(nodes[1], 3, 0);
+
+      // An unpin releases a pin and changes nothing
+      pin(nodes[1], 3, 0);
+      unpin(3);
+      patch(nodes[1], 3, 0, 2'b11, 1);
+      unpin(3);
+      probe(nodes[1], 0, 0);
       wait_for_clients("node operations");
       wait_for_idle("node operations");
-      if ((dut.u_lookup.dirty_q[node_set] & dut.u_lookup.valid_q[node_set]) != '0) begin
-        env.sb.fail("patched node is dirty");
+      if (dirty_ways(node_set) != 1) begin
+        env.sb.fail($sformatf("%0d dirty ways after patches of one node", dirty_ways(node_set)));
       end
-      report("node probe, insert and patch");
+      report("node probe, pin, patch and unpin");
 
-      // Reads of eight new counter blocks push both nodes out, without a write-back
+      // Reads of eight new counter blocks push both nodes out. The patched one goes through an
+      // update walk and is written back, the clean one is dropped.
       writebacks_before = writebacks_started;
       evicted_before = seen_node_evicted;
+      node_walks_before = env.memory.node_walks;
       for (int unsigned k = 0; k < 8; k++) directed(0, counters[k], META_OP_READ, 2'd0, '0);
-      wait_for_clients("clean node eviction");
+      wait_for_clients("node eviction");
       probe(nodes[0], 0, 1);
       probe(nodes[1], 0, 1);
-      wait_for_clients("clean node eviction");
-      wait_for_idle("clean node eviction");
+      wait_for_clients("node eviction");
+      wait_for_idle("node eviction");
       if (seen_node_evicted - evicted_before != 2) begin
         env.sb.fail($sformatf("%0d nodes evicted, expected 2", seen_node_evicted - evicted_before));
       end
-      if (writebacks_started != writebacks_before) env.sb.fail("clean lines written back");
-      report("clean nodes evicted without write-back");
+      if (writebacks_started - writebacks_before != 1) begin
+        env.sb.fail($sformatf(
+                    "%0d write-backs, expected the dirty node's only",
+                    writebacks_started - writebacks_before
+                    ));
+      end
+      if (env.memory.node_walks - node_walks_before != 1) env.sb.fail("no update walk of the node");
+      if (env.memory.mem.get(nodes[0]) != env.sb.node_data[nodes[0]]) begin
+        env.sb.fail("memory does not hold the patched node");
+      end
+      report("dirty node written back after its update walk, clean node dropped");
 
       // An insert replaces a clean line, and is dropped once all four ways are dirty
       insert(nodes[4], 0);
@@ -515,9 +597,10 @@ module tb_meta_cache #(
       memory_knobs(0);
       report("insert during a fill");
 
-      // A flush drops nodes and an insert in progress
+      // A flush drops nodes, pins and an insert in progress
       insert(nodes[5], 0);
       probe(nodes[5], 0, 0);
+      pin(nodes[5], 3, 0);
       node(nodes[7], META_OP_INSERT, 0, 2'b11, random_word(), 0);
       node(nodes[7], META_OP_INSERT, 1, 2'b11, random_word(), 0);
       wait_for_clients("node flush");
@@ -527,12 +610,158 @@ module tb_meta_cache #(
       node(nodes[7], META_OP_INSERT, 3, 2'b11, random_word(), 1);
       probe(nodes[5], 0, 1);
       probe(nodes[7], 0, 1);
+      patch(nodes[5], 3, 0, 2'b11, 1);
       wait_for_clients("node flush");
       wait_for_idle("node flush");
       report("node flush");
 
       // Counter blocks written above were dropped by the flush
       env.sb.expected.lines = env.memory.mem.lines;
+    end
+
+    // Pins: a pinned way is never a victim, and a miss whose set has every way pinned waits
+    // until one is released
+    begin
+      line_addr_t pinned[$];
+      line_addr_t counters[$];
+      logic [SET_W-1:0] pin_set;
+      int unsigned spared_before;
+
+      pin_set = sets_used[2];
+      for (int unsigned k = 0; k < META_WAYS; k++) begin
+        pinned.push_back(node_line(base_tag + TAG_W'(DIRECTED_NODE_TAG + 8 + k), pin_set));
+      end
+      class_lines(base_tag + TAG_W'(DIRECTED_DATA_TAG + 40), pin_set, 9, 1, counters);
+
+      insert(pinned[0], 0);
+      pin(pinned[0], 0, 0);
+      wait_for_clients("pinned way spared");
+      spared_before = seen_pin_spared;
+      for (int unsigned k = 0; k < 8; k++) directed(0, counters[k], META_OP_READ, 2'd1, '0);
+      wait_for_clients("pinned way spared");
+      probe(pinned[0], 2, 0);
+      unpin(0);
+      wait_for_clients("pinned way spared");
+      wait_for_idle("pinned way spared");
+      if (seen_pin_spared == spared_before) env.sb.fail("no miss met the pinned way");
+      report("pinned way spared by misses");
+
+      flush_cache();
+      foreach (pinned[k]) insert(pinned[k], 0);
+      foreach (pinned[k]) pin(pinned[k], k, 0);
+      wait_for_clients("miss waits for a pin");
+      directed(0, counters[8], META_OP_READ, 2'd0, '0);
+      wait_cycles(300);
+      if (env.clients[0].outstanding + env.clients[0].directed.size() == 0) begin
+        env.sb.fail("miss went ahead in a set whose every way is pinned");
+      end
+      unpin(2);
+      wait_for_clients("miss waits for a pin");
+      probe(pinned[2], 0, 1);
+      probe(pinned[0], 0, 0);
+      probe(pinned[1], 0, 0);
+      probe(pinned[3], 0, 0);
+      unpin(0);
+      unpin(1);
+      unpin(3);
+      wait_for_clients("miss waits for a pin");
+      wait_for_idle("miss waits for a pin");
+      report("miss waits while every way is pinned");
+    end
+
+    // Outstanding lines: a dirty node in the eviction buffer answers probes with miss and
+    // outstanding until its B, and the free pulse follows its B
+    begin
+      line_addr_t dirty[$];
+      line_addr_t counters[$];
+      logic [SET_W-1:0] out_set;
+      int unsigned outstanding_before;
+      int unsigned pulses_before;
+
+      flush_cache();
+      out_set = sets_used[2];
+      dirty.push_back(node_line(base_tag + TAG_W'(DIRECTED_NODE_TAG + 12), out_set));
+      class_lines(base_tag + TAG_W'(DIRECTED_DATA_TAG + 60), out_set, 8, 1, counters);
+      dirty_node(dirty[0], 1);
+      wait_for_clients("outstanding line");
+      wait_for_idle("outstanding line");
+
+      env.memory.update_hold = 1;
+      env.memory.aw_percent = 0;
+      outstanding_before = env.sb.outstanding_answers;
+      for (int unsigned k = 0; k < 8; k++) directed(0, counters[k], META_OP_READ, 2'd0, '0);
+      wait_for_clients("outstanding line");
+      wait_cycles(20);
+      probe(dirty[0], 0, 1);
+      pin(dirty[0], 2, 1);
+      insert(dirty[0], 1);
+      wait_for_clients("outstanding line");
+      // The probe, the pinning probe and all four insert words
+      if (env.sb.outstanding_answers - outstanding_before != 6) begin
+        env.sb.fail("a node waiting for its walk was not outstanding");
+      end
+      env.memory.update_hold = 0;
+      wait_cycles(100);
+      probe(dirty[0], 1, 1);
+      wait_for_clients("outstanding line");
+      pulses_before = env.memory.free_pulses;
+      outstanding_before = env.sb.outstanding_answers;
+      env.memory.aw_percent = 100;
+      wait_for_idle("outstanding line");
+      probe(dirty[0], 1, 1);
+      wait_for_clients("outstanding line");
+      wait_for_idle("outstanding line");
+      if (env.sb.outstanding_answers != outstanding_before) begin
+        env.sb.fail("a node was outstanding after its B");
+      end
+      if (env.memory.free_pulses == pulses_before) env.sb.fail("no free pulse after the B");
+      memory_knobs(0);
+      report("outstanding node in the eviction buffer");
+    end
+
+    // Update walks: the waiting entry highest in the tree goes first, counter blocks last
+    begin
+      line_addr_t dirty[$];
+      line_addr_t written[$];
+      line_addr_t counters[$];
+      logic [SET_W-1:0] walk_set;
+      int unsigned first;
+
+      flush_cache();
+      walk_set = sets_used[1];
+      level_nodes(base_tag + TAG_W'(DIRECTED_NODE_TAG + 20), walk_set, 3, dirty);
+      class_lines(base_tag + TAG_W'(DIRECTED_DATA_TAG + 80), walk_set, 10, 1, counters);
+      env.memory.update_hold = 1;
+      directed(0, counters[0], META_OP_WRITE, 2'd0, random_word());
+      foreach (dirty[k]) dirty_node(dirty[k], k);
+      wait_for_clients("update walk order");
+      directed(0, counters[1], META_OP_WRITE, 2'd1, random_word());
+      wait_for_clients("update walk order");
+      for (int unsigned k = 2; k < 10; k++) directed(0, counters[k], META_OP_READ, 2'd0, '0);
+      wait_for_clients("update walk order");
+      wait_cycles(40);
+      first = env.memory.update_levels.size();
+      env.memory.update_hold = 0;
+      wait_for_idle("update walk order");
+      if (env.memory.update_levels.size() - first != 5) begin
+        env.sb.fail($sformatf(
+                    "%0d update walks, expected 5", env.memory.update_levels.size() - first));
+      end
+      for (int unsigned k = first + 1; k < env.memory.update_levels.size(); k++) begin
+        if (env.memory.update_levels[k] > env.memory.update_levels[k-1]) begin
+          env.sb.fail($sformatf(
+                      "update walk at level %0d after one at level %0d",
+                      env.memory.update_levels[k],
+                      env.memory.update_levels[k-1]
+                      ));
+        end
+      end
+      foreach (dirty[k]) begin
+        if (env.memory.mem.get(dirty[k]) != env.sb.node_data[dirty[k]]) begin
+          env.sb.fail($sformatf("memory does not hold dirty node %h", dirty[k]));
+        end
+      end
+      report("update walks highest in the tree first");
     end
 
     // A flush drops a dirty line without writing it back
@@ -599,7 +828,10 @@ module tb_meta_cache #(
         seen_writeback_wait == 0 || seen_resource_wait == 0 || seen_replay == 0 ||
         env.memory.verify_walks == 0 || env.memory.update_walks == 0 || seen_node_insert == 0 ||
         seen_node_drop_dirty == 0 || seen_node_drop_present == 0 || seen_probe_hit == 0 ||
-        seen_probe_miss == 0 || seen_patch_hit == 0 || seen_node_evicted == 0) begin
+        seen_probe_miss == 0 || seen_patch_hit == 0 || seen_node_evicted == 0 || seen_pin == 0 ||
+        seen_unpin == 0 || seen_pin_wait == 0 || seen_pin_spared == 0 ||
+        seen_dirty_node_evicted == 0 || env.memory.node_walks == 0 ||
+        env.sb.outstanding_answers == 0 || env.memory.free_pulses == 0) begin
       env.sb.fail("a stimulus case was never reached");
     end
     report("stimulus coverage");
@@ -613,8 +845,13 @@ module tb_meta_cache #(
              env.memory.update_walks);
     $display("node inserts %0d, dropped on a dirty victim %0d, dropped as present %0d,",
              seen_node_insert, seen_node_drop_dirty, seen_node_drop_present);
-    $display("probe hits %0d, probe misses %0d, patch hits %0d, clean nodes evicted %0d",
-             seen_probe_hit, seen_probe_miss, seen_patch_hit, seen_node_evicted);
+    $display("probe hits %0d, probe misses %0d, patches %0d, nodes evicted %0d", seen_probe_hit,
+             seen_probe_miss, seen_patch_hit, seen_node_evicted);
+    $display(
+        "pins %0d, unpins %0d, pin waits %0d, misses beside a pin %0d, dirty nodes evicted %0d",
+        seen_pin, seen_unpin, seen_pin_wait, seen_pin_spared, seen_dirty_node_evicted);
+    $display("node update walks %0d, outstanding answers %0d, free pulses %0d",
+             env.memory.node_walks, env.sb.outstanding_answers, env.memory.free_pulses);
     $display("fastest read, request offered to response: %0d cycles", env.clients[0].fastest_read);
     if (failed_groups == 0) begin
       $display("PASS tb_meta_cache");
