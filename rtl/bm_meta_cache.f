@@ -10,4 +10,5 @@ rtl/bm_meta_mshr.sv
 rtl/bm_meta_evict.sv
 rtl/bm_meta_replay.sv
 rtl/bm_meta_intake.sv
+rtl/bm_meta_decide.sv
 rtl/bm_meta_cache.sv

@@ -75,23 +75,6 @@ module bm_meta_cache
   localparam int unsigned POOL_W = $clog2(POOL_DEPTH);
   localparam int unsigned SLOT_W = $clog2(META_PIN_SLOTS);
 
-  typedef enum logic [3:0] {
-    ACT_STALL   = 4'd0,
-    ACT_BOUNCE  = 4'd1,
-    ACT_DROP    = 4'd2,
-    ACT_HIT     = 4'd3,
-    ACT_MERGE   = 4'd4,
-    ACT_MISS    = 4'd5,
-    ACT_TAKE    = 4'd6,
-    ACT_REPLAY  = 4'd7,
-    ACT_INSTALL = 4'd8,
-    ACT_ANSWER  = 4'd9,
-    ACT_INSERT  = 4'd10,
-    ACT_APPEND  = 4'd11,
-    ACT_PATCH   = 4'd12,
-    ACT_UNPIN   = 4'd13
-  } action_e;
-
   // Unit clock gate
 
   logic clock_enable;
@@ -112,7 +95,6 @@ module bm_meta_cache
   logic [POOL_W-1:0] s1_pool_q;
   logic [MSHR_W-1:0] s1_mshr_q;
   meta_req_t s1_req_q;
-  action_e s1_action;
   logic s1_leave;
 
   // Replay pool
@@ -171,108 +153,9 @@ module bm_meta_cache
 
   // Decision
 
-  logic op_write;
-  logic op_prefetch;
-  logic op_insert;
-  logic op_patch;
-  logic op_pin_probe;
-  logic op_unpin;
-  logic op_node;
   logic s2_ready;
-  logic alloc_ok;
-  logic merge_ok;
-  logic [WAY_W-1:0] s1_mshr_way;
-  logic s1_mshr_err;
-
-  assign op_write = (s1_req_q.op == META_OP_WRITE);
-  assign op_prefetch = (s1_req_q.op == META_OP_PREFETCH);
-  assign op_insert = (s1_req_q.op == META_OP_INSERT);
-  assign op_patch = (s1_req_q.op == META_OP_PATCH);
-  assign op_pin_probe = (s1_req_q.op == META_OP_PIN_PROBE);
-  assign op_unpin = (s1_req_q.op == META_OP_UNPIN);
-  assign op_node = (s1_req_q.op == META_OP_PROBE) || op_pin_probe || op_insert || op_patch
-      || op_unpin;
-  assign s1_mshr_way = mshr_way[s1_mshr_q];
-  assign s1_mshr_err = mshr_err[s1_mshr_q];
-
-  assign alloc_ok = victim_found && mshr_free_found && (!victim_dirty || evict_free_found)
-      && (op_prefetch || pool_free_found);
-
-  // A failed fill keeps its register only to answer its waiters, so later requests wait it out
-  assign merge_ok = !op_prefetch && pool_free_found
-      && !(mshr_replay[mshr_match_index] && mshr_err[mshr_match_index]);
-
-  // Node insert in progress: words 1 to 3 must follow word 0 in order, or the insert is dropped
-  logic insert_open_q;
-  line_addr_t insert_line_q;
-  logic [WAY_W-1:0] insert_way_q;
-  logic [BEAT_W-1:0] insert_word_q;
-  logic node_hit;
-  logic insert_room;
-  logic insert_next;
-
-  assign node_hit = hit && (way_cls[hit_way] == META_CLASS_TREE);
-  assign insert_room = !hit && !mshr_match && !evict_match && node_found;
-  assign insert_next = insert_open_q && (insert_line_q == query_line)
-      && (s1_req_q.word == insert_word_q);
-
-  // Pins: one per walk slot, naming the set and way of the node the slot will patch
-
-  logic [META_PIN_SLOTS-1:0] pin_valid_q;
-  line_addr_t [META_PIN_SLOTS-1:0] pin_line_q;
-  logic [META_PIN_SLOTS-1:0][WAY_W-1:0] pin_way_q;
-  logic [SLOT_W-1:0] s1_slot;
-  logic s1_pinned;
-  logic [META_WAYS-1:0] set_pinned;
-
-  assign s1_slot   = s1_req_q.tag[SLOT_W-1:0];
-  assign s1_pinned = pin_valid_q[s1_slot];
-
-  always_comb begin
-    set_pinned = '0;
-    for (int p = 0; p < META_PIN_SLOTS; p++) begin
-      if (pin_valid_q[p] && pin_line_q[p][SET_W-1:0] == query_set) begin
-        set_pinned[pin_way_q[p]] = 1'b1;
-      end
-    end
-  end
-
-  // Node operations never wait for a resource, so they keep their client's order
-  always_comb begin
-    s1_action = ACT_STALL;
-    unique case (s1_kind_q)
-      META_KIND_INSTALL: s1_action = ACT_INSTALL;
-      META_KIND_REPLAY:  s1_action = s2_ready ? ACT_REPLAY : ACT_STALL;
-      default: begin
-        if (op_node) begin
-          if (!s2_ready) begin
-            s1_action = ACT_STALL;
-          end else if (op_insert && s1_req_q.word == '0) begin
-            s1_action = insert_room ? ACT_INSERT : ACT_ANSWER;
-          end else if (op_insert) begin
-            s1_action = insert_next ? ACT_APPEND : ACT_ANSWER;
-          end else if (op_patch) begin
-            s1_action = s1_pinned ? ACT_PATCH : ACT_ANSWER;
-          end else if (op_unpin) begin
-            s1_action = ACT_UNPIN;
-          end else begin
-            s1_action = node_hit ? ACT_HIT : ACT_ANSWER;
-          end
-        end else if (mshr_match) begin
-          s1_action = merge_ok ? ACT_MERGE : op_prefetch ? ACT_DROP : ACT_BOUNCE;
-        end else if (hit) begin
-          s1_action = op_prefetch ? ACT_DROP : s2_ready ? ACT_HIT : ACT_STALL;
-        end else if (alloc_ok && (!evict_match || evict_match_queued)) begin
-          s1_action = evict_match ? ACT_TAKE : ACT_MISS;
-        end else begin
-          s1_action = op_prefetch ? ACT_DROP : ACT_BOUNCE;
-        end
-      end
-    endcase
-  end
-
-  logic commit;
-  logic commit_hit;
+  logic op_node;
+  logic op_prefetch;
   logic commit_replay;
   logic commit_install;
   logic commit_alloc;
@@ -280,33 +163,7 @@ module bm_meta_cache
   logic commit_merge;
   logic commit_bounce;
   logic commit_answer;
-  logic commit_insert;
-  logic commit_append;
-  logic commit_patch;
   logic commit_unpin;
-  logic insert_last;
-  logic pin_set;
-  logic pin_release;
-
-  assign s1_leave = s1_valid_q && (s1_action != ACT_STALL);
-  assign commit = s1_leave;
-  assign commit_hit = commit && (s1_action == ACT_HIT);
-  assign commit_replay = commit && (s1_action == ACT_REPLAY);
-  assign commit_install = commit && (s1_action == ACT_INSTALL);
-  assign commit_take = commit && (s1_action == ACT_TAKE);
-  assign commit_alloc = commit && (s1_action == ACT_MISS || s1_action == ACT_TAKE);
-  assign commit_merge = commit && (s1_action == ACT_MERGE);
-  assign commit_bounce = commit && (s1_action == ACT_BOUNCE);
-  assign commit_answer = commit && (s1_action == ACT_ANSWER);
-  assign commit_insert = commit && (s1_action == ACT_INSERT);
-  assign commit_append = commit && (s1_action == ACT_APPEND);
-  assign commit_patch = commit && (s1_action == ACT_PATCH);
-  assign commit_unpin = commit && (s1_action == ACT_UNPIN);
-  assign pin_set = commit_hit && op_pin_probe;
-  assign pin_release = (commit_patch || commit_unpin) && s1_pinned;
-  assign insert_last = (s1_req_q.word == BEAT_W'(BEATS_PER_LINE - 1));
-
-  // Table update at the decision set
   logic update_valid;
   logic [WAY_W-1:0] update_way;
   logic update_line_valid;
@@ -316,117 +173,82 @@ module bm_meta_cache
   logic update_tag;
   meta_class_e update_cls;
   logic [TREE_LEVEL_W-1:0] update_level;
-
-  // A node being inserted stays invalid until its last word, so a probe never sees half a node
-  always_comb begin
-    update_valid = commit_hit || commit_replay || commit_install || commit_alloc || commit_insert
-        || (commit_append && insert_last) || commit_patch;
-    update_way = victim_way;
-    update_line_valid = 1'b1;
-    update_dirty = 1'b0;
-    update_owned = 1'b1;
-    update_touch = 1'b1;
-    if (commit_hit) begin
-      update_way   = hit_way;
-      update_dirty = way_dirty[hit_way] || op_write;
-      update_owned = 1'b0;
-    end else if (commit_replay) begin
-      update_way = s1_mshr_way;
-      update_line_valid = way_valid[s1_mshr_way];
-      update_dirty = way_dirty[s1_mshr_way] || (op_write && !s1_mshr_err);
-      update_owned = !last_waiter;
-      update_touch = !s1_mshr_err;
-    end else if (commit_install) begin
-      update_way = s1_mshr_way;
-      update_line_valid = !s1_mshr_err;
-      update_dirty = mshr_take[s1_mshr_q] && !s1_mshr_err;
-      update_owned = has_waiters;
-      update_touch = 1'b0;
-    end else if (commit_insert) begin
-      update_way = node_way;
-      update_line_valid = 1'b0;
-      update_owned = 1'b0;
-    end else if (commit_append) begin
-      update_way   = insert_way_q;
-      update_owned = 1'b0;
-      update_touch = 1'b0;
-    end else if (commit_patch) begin
-      update_way   = pin_way_q[s1_slot];
-      update_dirty = 1'b1;
-      update_owned = 1'b0;
-    end
-  end
-
-  // A pin records the node's level beside its tag, ready for its eviction once a patch dirties it
-  assign update_tag   = commit_alloc || commit_insert || pin_set;
-  assign update_cls   = (commit_insert || pin_set) ? META_CLASS_TREE : s1_req_q.cls;
-  assign update_level = pin_set ? s1_req_q.wdata[TREE_LEVEL_W-1:0] : '0;
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pin_valid_q <= '0;
-    end else if (ctrl_flush_i) begin
-      pin_valid_q <= '0;
-    end else if (pin_set || pin_release) begin
-      pin_valid_q[s1_slot] <= pin_set;
-    end
-  end
-
-  always_ff @(posedge clk_gated) begin
-    if (pin_set) begin
-      pin_line_q[s1_slot] <= query_line;
-      pin_way_q[s1_slot]  <= hit_way;
-    end
-  end
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      insert_open_q <= 1'b0;
-    end else if (ctrl_flush_i) begin
-      insert_open_q <= 1'b0;
-    end else if (commit && op_insert) begin
-      insert_open_q <= commit_insert || (commit_append && !insert_last);
-    end
-  end
-
-  always_ff @(posedge clk_gated) begin
-    if (commit_insert) begin
-      insert_line_q <= query_line;
-      insert_way_q  <= node_way;
-    end
-    if (commit_insert || commit_append) begin
-      insert_word_q <= s1_req_q.word + 1'b1;
-    end
-  end
-
-  // Hooks into the pipeline
-
   logic s2_load;
   logic [WAY_W-1:0] s2_way;
   logic s2_write;
   logic [1:0] s2_wmask;
   logic reserve_valid;
+  logic [WAY_W-1:0] reserve_way;
+  logic [META_WAYS-1:0] set_pinned;
+  line_addr_t [META_PIN_SLOTS-1:0] pin_line;
+  logic pin_set;
+  logic [SLOT_W-1:0] pin_slot;
+  logic pin_release;
 
-  assign s2_load = commit_hit || commit_replay || commit_answer || commit_insert || commit_append
-      || commit_patch || commit_unpin;
-
-  always_comb begin
-    s2_way = s1_mshr_way;
-    if (commit_hit) begin
-      s2_way = hit_way;
-    end else if (commit_insert) begin
-      s2_way = node_way;
-    end else if (commit_append) begin
-      s2_way = insert_way_q;
-    end else if (commit_patch) begin
-      s2_way = pin_way_q[s1_slot];
-    end
-  end
-
-  // Inserts write whole words, patches the halves they select, and neither dirties the line
-  assign s2_write = op_write || op_insert || op_patch;
-  assign s2_wmask = op_insert ? 2'b11 : s1_req_q.wmask;
-  assign reserve_valid = insert_open_q && (insert_line_q[SET_W-1:0] == query_set);
+  bm_meta_decide #(
+      .SET_W(SET_W)
+  ) u_decide (
+      .clk_i               (clk_gated),
+      .rst_ni              (rst_ni),
+      .flush_i             (ctrl_flush_i),
+      .valid_i             (s1_valid_q),
+      .kind_i              (s1_kind_q),
+      .req_i               (s1_req_q),
+      .way_valid_i         (way_valid),
+      .way_dirty_i         (way_dirty),
+      .way_cls_i           (way_cls),
+      .hit_i               (hit),
+      .hit_way_i           (hit_way),
+      .victim_found_i      (victim_found),
+      .victim_way_i        (victim_way),
+      .victim_dirty_i      (victim_dirty),
+      .node_found_i        (node_found),
+      .node_way_i          (node_way),
+      .mshr_match_i        (mshr_match),
+      .mshr_match_failed_i (mshr_replay[mshr_match_index] && mshr_err[mshr_match_index]),
+      .mshr_free_found_i   (mshr_free_found),
+      .mshr_way_i          (mshr_way[s1_mshr_q]),
+      .mshr_err_i          (mshr_err[s1_mshr_q]),
+      .mshr_take_i         (mshr_take[s1_mshr_q]),
+      .evict_match_i       (evict_match),
+      .evict_match_queued_i(evict_match_queued),
+      .evict_free_found_i  (evict_free_found),
+      .pool_free_found_i   (pool_free_found),
+      .has_waiters_i       (has_waiters),
+      .last_waiter_i       (last_waiter),
+      .s2_ready_i          (s2_ready),
+      .leave_o             (s1_leave),
+      .commit_replay_o     (commit_replay),
+      .commit_install_o    (commit_install),
+      .commit_alloc_o      (commit_alloc),
+      .commit_take_o       (commit_take),
+      .commit_merge_o      (commit_merge),
+      .commit_bounce_o     (commit_bounce),
+      .commit_answer_o     (commit_answer),
+      .commit_unpin_o      (commit_unpin),
+      .op_node_o           (op_node),
+      .op_prefetch_o       (op_prefetch),
+      .update_valid_o      (update_valid),
+      .update_way_o        (update_way),
+      .update_line_valid_o (update_line_valid),
+      .update_dirty_o      (update_dirty),
+      .update_owned_o      (update_owned),
+      .update_touch_o      (update_touch),
+      .update_tag_o        (update_tag),
+      .update_cls_o        (update_cls),
+      .update_level_o      (update_level),
+      .s2_load_o           (s2_load),
+      .s2_way_o            (s2_way),
+      .s2_write_o          (s2_write),
+      .s2_wmask_o          (s2_wmask),
+      .reserve_valid_o     (reserve_valid),
+      .reserve_way_o       (reserve_way),
+      .set_pinned_o        (set_pinned),
+      .pin_line_o          (pin_line),
+      .pin_set_o           (pin_set),
+      .pin_slot_o          (pin_slot),
+      .pin_release_o       (pin_release)
+  );
 
   // Lookup and data path. Only client requests look at the tags, so only they read the tag RAM.
 
@@ -475,7 +297,7 @@ module bm_meta_cache
       .node_found_o         (node_found),
       .node_way_o           (node_way),
       .reserve_valid_i      (reserve_valid),
-      .reserve_way_i        (insert_way_q),
+      .reserve_way_i        (reserve_way),
       .pinned_i             (set_pinned),
       .update_valid_i       (update_valid),
       .update_way_i         (update_way),
@@ -494,7 +316,7 @@ module bm_meta_cache
       .s2_wmask_i           (s2_wmask),
       .s2_wdata_i           (s1_req_q.wdata),
       .s2_way_i             (s2_way),
-      .s2_err_i             (commit_replay && s1_mshr_err),
+      .s2_err_i             (commit_replay && mshr_err[s1_mshr_q]),
       .s2_miss_i            (commit_answer),
       .s2_quiet_i           (commit_unpin),
       .s2_outstanding_i     (op_node && evict_match),
@@ -700,9 +522,9 @@ module bm_meta_cache
       .replay_client_i      (replay_client),
       .replay_mshr_i        (replay_mshr),
       .replay_req_i         (replay_req),
-      .pin_line_i           (pin_line_q),
+      .pin_line_i           (pin_line),
       .pin_set_valid_i      (pin_set),
-      .pin_set_slot_i       (s1_slot),
+      .pin_set_slot_i       (pin_slot),
       .leave_i              (s1_leave),
       .bounce_i             (commit_bounce),
       .wake_i               (wake),
@@ -755,7 +577,7 @@ module bm_meta_cache
   line_addr_t read_fault_line_q;
   logic fault_load;
 
-  assign read_fault = commit_install && s1_mshr_err && !mshr_walk[s1_mshr_q];
+  assign read_fault = commit_install && mshr_err[s1_mshr_q] && !mshr_walk[s1_mshr_q];
   assign fault_load = evict_fault_valid || read_fault || read_fault_pending_q;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin

@@ -623,7 +623,8 @@ module bm_meta_evict
   always_comb begin
     fail_drop = 1'b0;
     for (int e = 0; e < NUM_EVICT_ENTRIES; e++) begin
-      if (state_q[e] == EVICT_QUEUED || state_q[e] == EVICT_WALK_WAIT || state_q[e] == EVICT_WALKED) begin
+      if (state_q[e] == EVICT_QUEUED || state_q[e] == EVICT_WALK_WAIT
+          || state_q[e] == EVICT_WALKED) begin
         fail_drop = fail_i;
       end
     end

@@ -24,6 +24,7 @@ rtl/bm_mac_share.sv
 rtl/bm_ctr_mgr.sv
 rtl/bm_meta_replay.sv
 rtl/bm_meta_intake.sv
+rtl/bm_meta_decide.sv
 rtl/bm_meta_lookup.sv
 rtl/bm_meta_mshr.sv
 rtl/bm_meta_evict.sv

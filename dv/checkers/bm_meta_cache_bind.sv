@@ -57,7 +57,8 @@ bind bm_meta_cache bm_meta_cache_checker u_meta_cache_checker (
     .mshr_walk(u_mshr.walk_q),
     .ar_issue_walk(u_mshr.ar_issue && u_mshr.walk_q[u_mshr.ar_index]),
     .walk_active(u_evict.walk_active_q),
-    .walk_taken_back(u_evict.take_valid_i && u_evict.state_q[u_evict.take_index_i] == bm_pkg::EVICT_WALK),
+    .walk_taken_back(u_evict.take_valid_i
+        && u_evict.state_q[u_evict.take_index_i] == bm_pkg::EVICT_WALK),
     .walk_written_early(u_evict.wb_start && (u_evict.state_q[u_evict.wb_next] == bm_pkg::EVICT_WALK
         || u_evict.state_q[u_evict.wb_next] == bm_pkg::EVICT_WALK_WAIT)),
     .done_not_walking(u_evict.state_q[tree_cache_update_entry_i] != bm_pkg::EVICT_WALK
@@ -69,8 +70,8 @@ bind bm_meta_cache bm_meta_cache_checker u_meta_cache_checker (
     .commit_alloc(commit_alloc),
     .commit_merge(commit_merge),
     .commit_bounce(commit_bounce),
-    .commit_insert(commit_insert),
-    .commit_patch(commit_patch),
+    .commit_insert(u_decide.commit_insert),
+    .commit_patch(u_decide.commit_patch),
     .update_valid(update_valid),
     .update_dirty(update_dirty),
     .update_was_dirty(way_valid[update_way] && way_dirty[update_way]),
@@ -79,8 +80,9 @@ bind bm_meta_cache bm_meta_cache_checker u_meta_cache_checker (
     .victim_pinned(set_pinned[victim_way]),
     .insert_pinned(set_pinned[node_way]),
     .pin_set(pin_set),
-    .pin_set_again(pin_valid_q[s1_slot]),
-    .patch_on_pin(pin_valid_q[s1_slot] && update_way == pin_way_q[s1_slot]
-        && pin_line_q[s1_slot] == query_line && way_valid[update_way]
-        && way_cls[update_way] == META_CLASS_TREE)
+    .pin_set_again(u_decide.pin_valid_q[u_decide.s1_slot]),
+    .patch_on_pin(u_decide.pin_valid_q[u_decide.s1_slot]
+        && update_way == u_decide.pin_way_q[u_decide.s1_slot]
+        && u_decide.pin_line_q[u_decide.s1_slot] == query_line
+        && way_valid[update_way] && way_cls[update_way] == META_CLASS_TREE)
 );

@@ -187,7 +187,8 @@ package meta_cache_tb_pkg;
       unique case (request.op)
         META_OP_INSERT: begin
           if (request.word != 0) begin
-            need = (insert_open && insert_line == line && insert_words == int'(request.word)) ? 0 : 1;
+            need = (insert_open && insert_line == line
+                    && insert_words == int'(request.word)) ? 0 : 1;
           end else if (pinned(line) || buffered(line)) begin
             need = 1;
           end

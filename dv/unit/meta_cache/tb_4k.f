@@ -11,6 +11,7 @@ rtl/bm_meta_mshr.sv
 rtl/bm_meta_evict.sv
 rtl/bm_meta_replay.sv
 rtl/bm_meta_intake.sv
+rtl/bm_meta_decide.sv
 rtl/bm_meta_cache.sv
 dv/checkers/bm_meta_cache_checker.sv
 dv/checkers/bm_meta_cache_bind.sv

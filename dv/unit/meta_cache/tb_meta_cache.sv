@@ -139,20 +139,20 @@ module tb_meta_cache #(
       seen_resource_wait += int'(dut.commit_bounce && !dut.evict_match);
       seen_replay += int'(dut.commit_replay);
       writebacks_started += int'(vif.aw_valid && vif.aw_ready);
-      seen_node_insert += int'(dut.commit_insert);
-      seen_node_drop_dirty += int'(dut.commit_answer && dut.op_insert && dut.s1_req_q.word == 0 &&
-                                   !dut.hit && !dut.mshr_match && !dut.evict_match &&
+      seen_node_insert += int'(dut.u_decide.commit_insert);
+      seen_node_drop_dirty += int'(dut.commit_answer && dut.u_decide.op_insert &&
+                                   dut.s1_req_q.word == 0 && !dut.hit && !dut.mshr_match && !dut.evict_match &&
                                    dut.victim_found && dut.victim_dirty);
-      seen_node_drop_present += int'(dut.commit_answer && dut.op_insert &&
+      seen_node_drop_present += int'(dut.commit_answer && dut.u_decide.op_insert &&
                                      dut.s1_req_q.word == 0 && dut.hit);
-      seen_probe_hit += int'(dut.commit_hit && dut.s1_req_q.op == META_OP_PROBE);
+      seen_probe_hit += int'(dut.u_decide.commit_hit && dut.s1_req_q.op == META_OP_PROBE);
       seen_probe_miss += int'(dut.commit_answer && dut.s1_req_q.op == META_OP_PROBE);
-      seen_patch_hit += int'(dut.commit_patch);
-      seen_node_evicted += int'((dut.commit_alloc || dut.commit_insert) &&
+      seen_patch_hit += int'(dut.u_decide.commit_patch);
+      seen_node_evicted += int'((dut.commit_alloc || dut.u_decide.commit_insert) &&
                                 dut.way_valid[dut.victim_way] &&
                                 dut.way_cls[dut.victim_way] == META_CLASS_TREE);
       seen_pin += int'(dut.pin_set);
-      seen_unpin += int'(dut.commit_unpin && dut.s1_pinned);
+      seen_unpin += int'(dut.commit_unpin && dut.u_decide.s1_pinned);
       seen_pin_wait += int'(dut.commit_bounce && !dut.victim_found && dut.set_pinned != '0);
       seen_pin_spared += int'(dut.commit_alloc && dut.set_pinned != '0);
       seen_dirty_node_evicted += int'(dut.commit_alloc && dut.victim_dirty &&
