@@ -10,6 +10,7 @@ dv/top/bm_tb_pkg.sv
 dv/top/bm_tb_pad_probe.sv
 dv/top/bm_tb_power_probe.sv
 dv/top/bm_tb_ram_probe.sv
+dv/top/bm_tb_meta_view.sv
 dv/checkers/bm_pad_engine_checker.sv
 dv/checkers/bm_pad_engine_bind.sv
 dv/checkers/bm_mac_engine_checker.sv

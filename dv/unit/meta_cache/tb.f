@@ -14,6 +14,7 @@ rtl/bm_meta_decide.sv
 rtl/bm_meta_cache.sv
 dv/checkers/bm_meta_cache_checker.sv
 dv/checkers/bm_meta_cache_bind.sv
+dv/top/bm_tb_meta_view.sv
 dv/checkers/bm_meta_mshr_checker.sv
 dv/checkers/bm_meta_mshr_bind.sv
 dv/unit/meta_cache/meta_cache_if.sv

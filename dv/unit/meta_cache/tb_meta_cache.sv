@@ -479,6 +479,36 @@ module tb_meta_cache #(
     wait_for_idle("final read-back");
     report("final read-back");
 
+    // The testbench view of the top level shows the lines on chip as the model expects them
+    begin
+      int unsigned shown;
+      bit dirty;
+      bit [511:0] data;
+      shown = 0;
+      foreach (lines[i]) begin
+        if (dut.u_tb_meta_view.in_evict(lines[i]))
+          env.sb.fail("idle cache with a line in eviction");
+        if (dut.u_tb_meta_view.get_line(lines[i], dirty, data)) begin
+          shown++;
+          if (data != env.sb.expected.get(lines[i])) begin
+            env.sb.fail($sformatf(
+                        "view shows %h for line %h, expected %h",
+                        data,
+                        lines[i],
+                        env.sb.expected.get(
+                            lines[i]
+                        )
+                        ));
+          end
+          if (dirty != (env.memory.mem.get(lines[i]) != data)) begin
+            env.sb.fail($sformatf("view shows dirty %0d for line %h", dirty, lines[i]));
+          end
+        end
+      end
+      if (shown == 0) env.sb.fail("view shows no line on chip");
+      report("testbench view");
+    end
+
     // Node operations on one set of an empty cache. Every line is clean here, so the flush
     // loses nothing.
     env.clients[META_CLIENT_TREE].node_pool.delete();
