@@ -161,6 +161,21 @@ three-stage lookup (two misses taking one way, a merge into a miss register
 being freed, a take-back in the cycle of the write-back). A hit then reads
 one row of one way, or reads and rewrites it for a masked write.
 
+The cache is split into the following modules.
+
+==================  =========================================================
+Module              Contents
+==================  =========================================================
+``bm_meta_cache``   top, clock gate, fault register, wiring
+``bm_meta_intake``  client queues, arbitration, decision stage register
+``bm_meta_decide``  action of the decision stage, node insert, pins
+``bm_meta_lookup``  tag RAM, per-set flags, victim choice, S2 and S3, data
+                    RAMs, responses
+``bm_meta_mshr``    miss registers, fills, verify requests
+``bm_meta_evict``   eviction buffer, write-backs, take-backs, update requests
+``bm_meta_replay``  requests waiting on a miss register
+==================  =========================================================
+
 A miss takes a miss register and a victim way at once. A dirty victim is
 copied into the eviction buffer first, and a miss whose victim is dirty
 waits for a free entry. Requests that hit a pending miss wait in a replay
@@ -172,19 +187,28 @@ at most one write of a line is ever in flight.
 A counter block never comes straight from memory. Its miss register asks the
 tree engine for a verify walk instead of issuing a fill, and the engine sends
 the verified block (or an error) back as four fill beats, in cycles that carry
-no memory beat. A dirty counter block that is evicted waits in the eviction
-buffer until the tree engine has run its update walk, and only then is it
-written back. From the start of that walk until its B the entry is locked, so
-a lookup that finds it waits for the B instead of taking it back, and memory
-always receives the content that the tree now holds for it. If the walk fails
-or is aborted, the entry is dropped without a write-back. In the fail state no
-write-back starts, and every entry whose write-back has not started is
-dropped. A write-back whose AW is still waiting in the memory port when
-the fail state starts is withdrawn and its entry dropped like the others. Its
-W beats cannot have left, because the memory port takes W beats only in AW
-order. Verify and update requests are taken round robin, because a miss
-register or entry that always lost to lower numbers waited for hundreds of
-thousands of cycles under heavy writes.
+no memory beat. Verify requests are taken round robin, because a miss
+register that always lost to lower numbers waited for hundreds of thousands
+of cycles under heavy writes.
+
+A dirty counter block or dirty tree node that is evicted waits in the
+eviction buffer until the tree engine has run its update walk, and only then
+is it written back. Among the entries waiting for their walks, the one
+highest in the tree is offered first, and the oldest among those of one level
+(an age matrix over the eight entries). A dirty node in the buffer therefore
+never waits behind the walk of its own dirty child, which would wait for the
+node (T2). The tree engine may take a new update walk while others are still
+running. The buffer streams the four rows of the accepted line, and it makes
+no new offer until the last row has gone, so the rows of two lines never mix.
+From the start of the walk until its B the entry is locked, so a lookup that
+finds it waits for the B instead of taking it back, and memory always
+receives the content that the tree now holds for it. If the walk fails or is
+aborted, the entry is dropped without a write-back. In the fail state no walk
+or write-back starts, and every entry whose walk or write-back has not
+started is dropped. A write-back whose AW is still waiting in the memory port
+when the fail state starts is withdrawn and its entry dropped like the
+others. Its W beats cannot have left, because the memory port takes W beats
+only in AW order.
 
 The victim is chosen by the pseudo-LRU tree, except that a counter block is
 passed over while its set holds a usable MAC line. Evicting a dirty counter
@@ -197,55 +221,63 @@ The tag RAM is read when a client request loads the decision stage, because
 the set of the next decision is known one cycle ahead. If the decision in
 progress writes the tags of that same set in the load cycle, the written way
 is forwarded over the RAM row. Replays and installs do not read it, because
-they act on the way their miss register already holds. The flush has to
-clear every line in one cycle, so the valid bits stay in flops, and so do
-the small per-set arrays next to them (at 64 KiB the largest is the class
-array with 2,048 bits). The tags are 7,168 bits at 16 KiB (two
-fakeregfile_64x64) and 26,624 bits at 64 KiB.
+they act on the way their miss register already holds. Beside each tag the
+row holds the tree level of a node (4 bits), which the eviction of a dirty
+node needs for its update request. The flush has to clear every line in one
+cycle, so the valid bits stay in flops, and so do the small per-set arrays
+next to them (at 64 KiB the largest is the class array with 2,048 bits). The
+tag RAM is 8,192 bits at 16 KiB (two fakeregfile_64x64) and 30,720 bits at
+64 KiB.
 
 Tree nodes are cached write-back like the other metadata. The tree engine is
 the cache's third client and uses operations of its own that never take a
 miss register, never wait and always answer, with a miss flag when they had
 no effect. A probe reads one row of a node if the node is on chip, and says
 whether the line is outstanding in the eviction buffer. A pinning probe also
-pins the way it hit for its walk slot, in one of four pin registers. An
-insert writes a node into a free way, or else the pseudo-LRU way if it holds a
-clean line that is not pinned, one row per request. The way stays invalid and
-reserved until the fourth row is in, so a probe never sees half a node. A
-patch rewrites one entry of a pinned node, sets its dirty bit and releases the
-pin, and an unpin releases a pin without a change. The victim choice of a miss
-passes over pinned ways, and a miss whose set has every way pinned waits.
+pins the way it hit for its walk slot, in one of four pin registers, and
+records the node's level beside its tag. An insert writes a node into a free
+way, or else the pseudo-LRU way if it holds a clean line that is not pinned,
+one row per request. The way stays invalid and reserved until the fourth row
+is in, so a probe never sees half a node. A patch rewrites one entry of a
+pinned node, sets its dirty bit and releases the pin, and an unpin releases a
+pin without a change. Only a patch makes a node dirty, and a patch needs a
+pin, so every dirty node has its level. The victim choice of a miss passes
+over pinned ways but a probe still hits them, and a miss whose set has every
+usable way pinned waits in its queue until a pin is released. A flush clears
+every pin.
 
 The interface between the cache and the tree engine is as follows. The
 package's ``meta_op_e`` has ``META_OP_PIN_PROBE`` (6) and ``META_OP_UNPIN``
 (7) next to probe, insert and patch, and ``meta_rsp_t`` has an
-``outstanding`` bit, set on a probe answer while the line sits in the
-eviction buffer (from entering it until its B or its drop), whatever ``miss``
-says. Every tree-client request carries its walk slot in ``tag[1:0]``. A
-pinning probe that hits pins the way for that slot, and a slot holds at most
-one pin. A patch writes the masked row of the slot's pinned node through the
-pin's set and way, sets the dirty bit and releases the pin, and answers
-``miss`` only if the slot held no pin. An unpin releases the pin unchanged.
-A pinning probe carries the node's level (1 to 7) in ``wdata[3:0]``, and on
-a hit the cache keeps it beside the tag of the way it pins. Only a patch
-makes a node dirty and a patch needs a pin, so every dirty node has its level. The update request carries
-``cache_tree_update_level_o`` (0 for a counter block, 1 to 7 for a node) and
-``cache_tree_update_entry_o`` (the eviction entry) beside its line, and the
-waiting entry highest in the tree is offered first. The four rows of the
-accepted line follow on ``cache_tree_line_valid_o``, and no other update is
-offered until the fourth has gone. Several update walks can be running, so
-the tree engine returns the entry on ``tree_cache_update_entry_i`` with each
-``tree_cache_update_done_i`` pulse (with ``tree_cache_update_drop_i`` asserted
-beside it when the line is to be dropped).
-``cache_tree_evict_free_o`` pulses for one cycle whenever an eviction entry
-frees, which tells walks waiting on an outstanding line to probe again. The
-outstanding bit is taken when the probe is decided, two cycles before its
-answer, so a walk counts the pulses from the cycle its probe is accepted. Node writes of the tree engine use downstream write
-indices 0 to 7 only. For the top-level testbench, ``dv/top/bm_tb_meta_view.sv``
-is bound into the cache as ``u_tb_meta_view`` with the functions
-``get_line(line_addr, dirty, data)`` (1 when the line is valid and complete
-on chip) and ``in_evict(line_addr)``, and ``dv/top/bm_tb_tree_view.sv`` is
-bound into the tree engine as ``u_tb_tree_view`` with ``root_entry(k)``.
+``outstanding`` bit, set on the answer to every node operation while the line
+sits in the eviction buffer (from entering it until its B or its drop),
+whatever ``miss`` says. Every tree-client request carries its walk slot in
+``tag[1:0]``, and the tree engine keeps the tags of its open requests unique
+with ``tag[5:2]``. A pinning probe carries the node's level (1 to 7) in
+``wdata[3:0]``. A pinning probe that hits pins the way for that slot, and a
+slot holds at most one pin. A patch writes the masked row of the slot's
+pinned node through the pin's set and way, whatever line it names, sets the
+dirty bit and releases the pin, and answers ``miss`` only if the slot held no
+pin. An unpin releases the pin unchanged and answers without ``miss``.
+
+The update request carries ``cache_tree_update_level_o`` (0 for a counter
+block, 1 to 7 for a node) and ``cache_tree_update_entry_o`` (the eviction
+entry) beside its line. The offer may change from one cycle to the next while
+it is not taken, because a higher entry can arrive. The four rows of the
+accepted line follow on ``cache_tree_line_valid_o``. The tree engine returns
+the entry on ``tree_cache_update_entry_i`` with each
+``tree_cache_update_done_i`` pulse, with ``tree_cache_update_drop_i``
+asserted beside it when the line is to be dropped.
+``cache_tree_evict_free_o`` pulses for one cycle, one cycle after an eviction
+entry frees, which tells walks waiting on an outstanding line to probe again.
+The outstanding bit is taken when the probe is decided, a few cycles before
+its answer, so a walk counts the pulses from the cycle its probe is accepted.
+Node writes of the tree engine use downstream write indices 0 to 7 only. For
+the top-level testbench, ``dv/top/bm_tb_meta_view.sv`` is bound into the cache
+as ``u_tb_meta_view`` with the functions ``get_line(line_addr, dirty, data)``
+(1 when the line is valid and complete on chip) and ``in_evict(line_addr)``,
+and ``dv/top/bm_tb_tree_view.sv`` is bound into the tree engine as
+``u_tb_tree_view`` with ``root_entry(k)``.
 
 The counter manager prefetches ahead of sequential streams. A request whose
 MAC line follows the previous request's is a stream step, and each step
@@ -376,41 +408,50 @@ Tree engine
 
 ``bm_tree_engine`` holds the root (8 entries of 64 bits in flops) and runs
 the walks. It has four walk slots (``WALK_SLOTS``, one for every two miss
-registers), and each slot owns eight node buffers, one per tree level, in a
-small RAM. The buffer number (slot and level) is also the generation dest of
-the node, so tag responses find their buffer without a table. Memory reads
-cannot use it as their index, because the memory port gives the engine only
-16 read IDs. Each node read therefore borrows a free read ID until its last
-beat, and a 16-entry table sends its beats to the right buffer. This also
-caps the engine at 16 node reads in flight, which is three verify walks at
-depth 5.
+registers and one for each pin register of the cache), and each slot owns
+eight node buffers, one per tree level, in a small RAM. The buffer number
+(slot and level) is also the generation dest of the node, so tag responses
+find their buffer without a table. Memory reads cannot use it as their index,
+because the memory port gives the engine only 16 read IDs. Each node read
+therefore borrows a free read ID until its last beat, and a 16-entry table
+sends its beats to the right buffer. Node writes do the same with eight write
+IDs, and a second table sends each B back to its buffer and so to its slot.
 
-A verify walk reads the counter block and every ancestor below the lowest
-one on chip, all at once. Each node is hashed on the MAC engine's generation port (kind
-node, with its line address and level) as soon as its four beats are in, and
-the entry that the node holds for the walk's child is picked out on the way
-in. Once every tag is back, the walk checks from the top down, one level a
-cycle: the highest node it read against the entry of the lowest ancestor on
-chip (or the root), and each node below against the entry its parent holds
-for it. A zero entry means the child was never
-written, so the child and everything below it read as zero whatever memory
-holds. The counter block is then sent to the miss register, as zeros if its
-entry was zero. A mismatch answers every request waiting on the fill with an
-error and reports fault type 5 with the level and the node's address, and a
-read error does the same with type 3.
+A verify walk reads the counter block and every ancestor below the lowest one
+on chip, all at once. Each node is hashed on the MAC engine's generation port
+(kind node, with its line address and level) as soon as its four beats are
+in, and the entry that the node holds for the walk's child is picked out on
+the way in. Once every tag is back, the walk checks from the top down, one
+level a cycle: the highest node it read against the entry of the lowest
+ancestor on chip (or the root), and each node below against the entry its
+parent holds for it. A zero entry means the child was never written, so the
+child and everything below it read as zero whatever memory holds. The counter
+block is then sent to the miss register, as zeros if its entry was zero, and
+the verified nodes with a nonzero entry are inserted. A mismatch answers every
+request waiting on the fill with an error and reports fault type 5 with the
+level and the node's address, and a read error does the same with type 3.
 
 An update walk starts from a dirty counter block or dirty node that the
 eviction buffer streams over. It hashes that line and puts the new entry into
-its parent. If the parent is on chip, that is a single patch. Otherwise the
-walk reads and checks the ancestors up to the lowest one on chip like a verify
-walk, rebuilds each with the new entry of the level below, hashes it, writes it
-to memory from its own buffer and finally patches the lowest ancestor on chip,
-or the root. The patched node becomes dirty, so a later eviction of it starts
-a walk from its own level. A mismatch or read error in an update walk is fault
-type 6 and a failed node write type 4, both fatal, because the dirty line can
-then be neither written nor dropped without reusing a seed. The nodes are
-written from the walk's own buffers, so an update walk never needs an
-eviction entry (R2).
+its parent. If the parent is on chip, that is a single patch, and for a stream
+of writes, whose level-1 node is normally on chip, a dirty counter block costs
+one patch and no node read or write. Otherwise the walk reads and checks the
+ancestors up to the lowest one on chip like a verify walk, rebuilds each with
+the new entry of the level below, hashes it, writes it to memory from its own
+buffer and finally patches the lowest ancestor on chip, or the root. A
+rebuilt level only replaces one entry, so the buffer keeps the line as read
+and the new entry beside it, and the line reader puts the entry in on the way
+out. The patched node becomes dirty, so a later eviction of it starts a walk
+from its own level. The walk tells the eviction buffer that its line may be
+written back as soon as the patch is answered, and inserts its rebuilt nodes
+only after their writes have their Bs. A rebuilt node inserted earlier could
+be patched by another walk, evicted and written back while our own write of
+it is still in flight, and the two writes could then reach memory in either
+order. A mismatch or read error in an update walk is fault type 6 and a
+failed node write type 4, both fatal, because the dirty line can then be
+neither written nor dropped without reusing a seed. The nodes are written
+from the walk's own buffers, so an update walk never needs an eviction entry
+(R2).
 
 Walks run side by side in all four slots, verify and update alike. The rules
 that keep them apart are the following.
@@ -418,59 +459,79 @@ that keep them apart are the following.
 Claims
   A walk claims every node it will read or rebuild, that is every ancestor
   below its lowest ancestor on chip, all at once and only if none of them is
-  claimed by another slot. A walk that cannot claim holds nothing and tries
-  again, so claims never wait on each other in a cycle. A walk keeps its
-  claims until its inserts are answered and its node writes have their Bs.
+  claimed by another slot. A claim is held as the walk's path and a range of
+  levels, and two claims collide when they share a level and the node of
+  that level. A walk that cannot claim holds nothing and tries again after
+  some slot has released its claims, so claims never wait on each other in a
+  cycle. A walk keeps its claims until its inserts are answered and its node
+  writes have their Bs.
 
 Start
-  A walk probes its path upward from its parent until the first node on chip
-  (or the root), and claims the nodes below it. Once the claims are granted,
+  One launcher (``bm_tree_launch``) starts the walks, one at a time, and
+  takes verify and update requests in turn. It probes the path upward from
+  the walk's parent for the first node on chip (or the root), and then claims
+  the nodes below it together with a free slot. Once the claims are granted,
   it probes the same levels again and takes entries only from this second
-  probe. If the lowest ancestor on chip is not the same, it releases its claims
-  and starts over. Between the two probes another walk may have inserted or
-  patched a node on the path, and a walk that mixed the two probes would check
-  against an old entry (false tamper) or rebuild a node from zero over a newer
-  one (T1).
+  probe. If the lowest ancestor on chip is not the same, it releases the
+  claims and starts over. Between the two probes another walk may have
+  inserted or patched a node on the path, and a walk that mixed the two
+  probes would check against an old entry (false tamper) or rebuild a node
+  from zero over a newer one (T1). The request is accepted from the cache
+  only when the second probe agrees, and the walk then begins in its slot
+  with the entry of its ancestor on chip. A launch takes two cache round trips
+  of up to seven pipelined probes each.
 
 Pins
   The second probe of an update walk pins the way that holds its lowest
   ancestor on chip, until the patch of that ancestor is answered. No victim
   choice and no insert takes a pinned way. There is no fallback in which a
   patch that misses goes on upward, because the node's newest version could
-  then exist twice (T3).
+  then exist twice (T3). A launch that fails after pinning unpins before it
+  releases its claims.
 
 Outstanding lines
   A counter block or node is outstanding from the moment it enters the
   eviction buffer until its write's B. A walk never reads or rebuilds an
-  outstanding line. A walk whose probe meets one takes no slot, claim or pin,
-  waits outside the slots until an eviction entry frees, and then probes
-  again. Among eviction entries waiting for their walks, the one highest in
-  the tree starts first, so a dirty node in the buffer never waits for its
-  own dirty child's walk (T2). A walk's own node writes are covered by its
-  claims.
+  outstanding line. A walk whose first probe meets one takes no slot, claim
+  or pin. The launcher passes the request over until an eviction entry
+  frees, and then probes it again, and meanwhile launches requests of the
+  other kind. An entry that frees while the probes are in flight counts, so
+  the request is tried again at once. Among eviction entries waiting for
+  their walks, the one highest in the tree starts first, so a dirty node in
+  the buffer never waits for its own dirty child's walk (T2). A walk's own
+  node writes are covered by its claims.
 
 Inserts
-  A verify walk inserts the nodes it verified, and an update walk the nodes it
-  rebuilt, clean, in a free way or a clean pseudo-LRU way that is not pinned.
-  An update walk inserts only after its node writes have their Bs and its
-  patch is answered. Inserted earlier, a rebuilt node could be patched, made
-  dirty and written back by another walk while the first write is still in
-  flight, with two writes of one line outstanding (W5). Both kinds of walk
-  hold their claims until the inserts are answered, so nobody else can insert
-  or rebuild the same node meanwhile.
+  A verify walk inserts the nodes it verified, and an update walk the nodes
+  it rebuilt, clean, in a free way or a clean pseudo-LRU way that is not
+  pinned. Both hold their claims until the inserts are answered, so nobody
+  else can insert or rebuild the same node meanwhile.
 
 Node writes
   Node writes take one of eight write IDs from a pool, and a routing table
   sends each B back to its slot. A walk ends only on its own Bs (T4). The pool
-  also bounds the node writes that can still reach memory after the fail state
-  begins.
+  also bounds the node writes that can still reach memory after the fail
+  state begins.
 
 Zeroization, or the fail state, aborts the running walks: they stop hashing,
 wait for their reads and writes, answer their miss registers with errors,
-release their claims and pins and report nothing. Dirty nodes are then
-dropped with the rest of the cache. The root is cleared by the flush at the
-end of a mode change and by zeroization, so it is zero whenever protection
-starts.
+release their claims and pins and report nothing. Update walks report their
+lines as dropped. Requests that arrive while the abort lasts are started
+without probes and answered the same way. Dirty nodes are then dropped with
+the rest of the cache. The root is cleared by the flush at the end of a mode
+change and by zeroization, so it is zero whenever protection starts.
+
+The node requests of the launcher and the slots share the cache's tree port
+with the inserts. The cache answers them in order, so a queue of owners sends
+every answer to the launcher or to its slot. The cache also wants request
+tags that are unique while open, so the tag carries a sequence number above
+the slot, and the owner queue never holds more requests than the sequence
+number can tell apart. The rows of an update walk's line arrive from the
+eviction buffer at any time and share the node store's write port with
+memory beats, which have priority. They wait in a four-row queue, and the
+launcher accepts no update while the queue holds rows of the previous one.
+
+FIGURES_PLACEHOLDER
 
 Re-encryption sequencer
 -----------------------
