@@ -84,5 +84,5 @@ bind bm_meta_cache bm_meta_cache_checker u_meta_cache_checker (
     .patch_on_pin(u_decide.pin_valid_q[u_decide.s1_slot]
         && update_way == u_decide.pin_way_q[u_decide.s1_slot]
         && u_decide.pin_line_q[u_decide.s1_slot] == query_line
-        && way_valid[update_way] && way_cls[update_way] == META_CLASS_TREE)
+        && way_valid[update_way] && way_cls[update_way] == bm_pkg::META_CLASS_TREE)
 );
