@@ -607,7 +607,8 @@ module bm_ctr_mgr
     cfg_i.meta_base,
     cfg_i.tree_base_line,
     cfg_i.tree_depth,
-    cache_ctr_rsp_i.miss
+    cache_ctr_rsp_i.miss,
+    cache_ctr_rsp_i.outstanding
   };
 
 endmodule

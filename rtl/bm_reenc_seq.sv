@@ -767,7 +767,8 @@ module bm_reenc_seq
   // Slot indices never exceed SLOTS, and the beat count marks the last beat
   logic unused_engine_bits;
   assign unused_engine_bits = mem_seq_r_i.last ^ (^mem_seq_r_i.index[ENG_INDEX_W-1:SLOT_W])
-      ^ (^mem_seq_b_i.index[ENG_INDEX_W-1:SLOT_W]) ^ cache_seq_rsp_i.miss;
+      ^ (^mem_seq_b_i.index[ENG_INDEX_W-1:SLOT_W]) ^ cache_seq_rsp_i.miss
+      ^ cache_seq_rsp_i.outstanding;
 
   assign r_slot = mem_seq_r_i.index[SLOT_W-1:0];
   assign r_slot_valid = mem_seq_r_valid_i;

@@ -278,7 +278,8 @@ module bm_trk_read_service
     cfg_i.tree_base_line,
     cfg_i.tree_depth,
     cache_rd_rsp_i.err,
-    cache_rd_rsp_i.miss
+    cache_rd_rsp_i.miss,
+    cache_rd_rsp_i.outstanding
   };
 
 endmodule

@@ -507,7 +507,8 @@ module bm_trk_write_service
     unused_aw_slot,
     unused_b_slot,
     cfg_i,
-    cache_wr_rsp_i.miss
+    cache_wr_rsp_i.miss,
+    cache_wr_rsp_i.outstanding
   };
 
 endmodule
