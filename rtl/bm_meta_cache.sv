@@ -438,7 +438,7 @@ module bm_meta_cache
       .rst_ni                    (rst_ni),
       .flush_i                   (ctrl_flush_i),
       .fail_i                    (ctrl_fail_i),
-      .query_valid_i             (s1_valid_q),
+      .query_valid_i             (s1_valid_q && !op_node),
       .query_line_i              (query_line),
       .match_o                   (evict_match),
       .match_index_o             (evict_match_index),

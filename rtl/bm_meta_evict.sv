@@ -110,7 +110,8 @@ module bm_meta_evict
   for (genvar e = 0; e < NUM_EVICT_ENTRIES; e++) begin : g_status
     assign busy[e] = (state_q[e] != EVICT_FREE);
     assign line_match[e] = busy[e] && (line_q[e] == query_line_i);
-    // An entry that the decision stage is looking at may be taken back this cycle
+    // An entry that a request in the decision stage may take back this cycle waits. Node
+    // operations never take a line back, so they are not counted here.
     assign writable[e] = ((state_q[e] == EVICT_QUEUED) || (state_q[e] == EVICT_WALKED))
         && !(query_valid_i && line_match[e]);
     assign walkable[e] = (state_q[e] == EVICT_WALK_WAIT) && !(query_valid_i && line_match[e]);
