@@ -834,11 +834,9 @@ module tb_meta_cache #(
       #1;
       started = writebacks_started + int'(vif.aw_valid);
       dropped = 0;
-      // Entry states are compared by value, because Verilator cannot resolve an enum item
-      // reached through the hierarchy (ENTRY_WRITE is 3, ENTRY_TAKE is 4)
       for (int e = 0; e < NUM_EVICT_ENTRIES; e++) begin
-        dropped += int'(dut.u_evict.busy[e] && 3'(dut.u_evict.state_q[e]) != 3'd3
-                        && 3'(dut.u_evict.state_q[e]) != 3'd4);
+        dropped += int'(dut.u_evict.busy[e] && dut.u_evict.state_q[e] != EVICT_WRITE
+                        && dut.u_evict.state_q[e] != EVICT_TAKE);
       end
       env.memory.aw_percent = 100;
       wait_for_idle("fail state");
