@@ -223,9 +223,8 @@ module bm_meta_decide
   assign pin_release_o = (commit_patch || commit_unpin_o) && s1_pinned;
   assign insert_last = (req_i.word == BEAT_W'(BEATS_PER_LINE - 1));
 
-  // Table update at the decision set
-
-  // A node being inserted stays invalid until its last word, so a probe never sees half a node
+  // Table update at the decision set. A node being inserted stays invalid until its last word,
+  // so a probe never sees half a node.
   always_comb begin
     update_valid_o = commit_hit || commit_replay_o || commit_install_o || commit_alloc_o
         || commit_insert || (commit_append && insert_last) || commit_patch;
@@ -309,7 +308,6 @@ module bm_meta_decide
 
   // Hooks into the pipeline
 
-
   assign s2_load_o = commit_hit || commit_replay_o || commit_answer_o || commit_insert
       || commit_append || commit_patch || commit_unpin_o;
 
@@ -326,7 +324,7 @@ module bm_meta_decide
     end
   end
 
-  // Inserts write whole words, patches the halves they select, and neither dirties the line
+  // Inserts write whole words, patches the halves they select
   assign s2_write_o = op_write || op_insert || op_patch;
   assign s2_wmask_o = op_insert ? 2'b11 : req_i.wmask;
   assign reserve_valid_o = insert_open_q && (insert_line_q[SET_W-1:0] == query_set);
