@@ -30,6 +30,7 @@ rtl/bm_meta_mshr.sv
 rtl/bm_meta_evict.sv
 rtl/bm_meta_cache.sv
 rtl/bm_tree_buffers.sv
+rtl/bm_tree_launch.sv
 rtl/bm_tree_walk.sv
 rtl/bm_tree_engine.sv
 rtl/bm_reenc_seq_pick.sv

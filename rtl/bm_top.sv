@@ -254,7 +254,10 @@ module bm_top
   logic cache_tree_fill_ready;
   logic cache_tree_update_valid;
   line_addr_t cache_tree_update_line;
-  logic cache_tree_update_urgent;
+  logic [TREE_LEVEL_W-1:0] cache_tree_update_level;
+  logic [EVICT_ENTRY_W-1:0] cache_tree_update_entry;
+  logic [EVICT_ENTRY_W-1:0] tree_cache_update_entry;
+  logic cache_tree_evict_free;
   logic tree_cache_update_ready;
   logic cache_tree_line_valid;
   logic [AXI_DATA_W-1:0] cache_tree_line_data;
@@ -644,12 +647,15 @@ module bm_top
       .cache_tree_fill_ready_o  (cache_tree_fill_ready),
       .cache_tree_update_valid_o(cache_tree_update_valid),
       .cache_tree_update_line_o (cache_tree_update_line),
-      .cache_tree_update_urgent_o(cache_tree_update_urgent),
+      .cache_tree_update_level_o(cache_tree_update_level),
+      .cache_tree_update_entry_o(cache_tree_update_entry),
       .tree_cache_update_ready_i(tree_cache_update_ready),
       .cache_tree_line_valid_o  (cache_tree_line_valid),
       .cache_tree_line_data_o   (cache_tree_line_data),
       .tree_cache_update_done_i (tree_cache_update_done),
-      .tree_cache_update_drop_i (tree_cache_update_drop)
+      .tree_cache_update_drop_i (tree_cache_update_drop),
+      .tree_cache_update_entry_i(tree_cache_update_entry),
+      .cache_tree_evict_free_o  (cache_tree_evict_free)
   );
 
   bm_tree_engine u_tree_engine (
@@ -688,12 +694,15 @@ module bm_top
       .cache_tree_fill_ready_i  (cache_tree_fill_ready),
       .cache_tree_update_valid_i(cache_tree_update_valid),
       .cache_tree_update_line_i (cache_tree_update_line),
-      .cache_tree_update_urgent_i(cache_tree_update_urgent),
+      .cache_tree_update_level_i(cache_tree_update_level),
+      .cache_tree_update_entry_i(cache_tree_update_entry),
       .tree_cache_update_ready_o(tree_cache_update_ready),
       .cache_tree_line_valid_i  (cache_tree_line_valid),
       .cache_tree_line_data_i   (cache_tree_line_data),
       .tree_cache_update_done_o (tree_cache_update_done),
       .tree_cache_update_drop_o (tree_cache_update_drop),
+      .tree_cache_update_entry_o(tree_cache_update_entry),
+      .cache_tree_evict_free_i  (cache_tree_evict_free),
       .tree_cache_req_valid_o   (cli_cache_req_valid[META_CLIENT_TREE]),
       .tree_cache_req_o         (cli_cache_req[META_CLIENT_TREE]),
       .cache_tree_req_ready_i   (cache_cli_req_ready[META_CLIENT_TREE]),

@@ -2,8 +2,8 @@
 // (or streamed in from the eviction buffer), the parent entry of the walk's child is picked out
 // as the beats arrive, and the full line is hashed on the generation port as soon as it is in.
 // One line reader serves the hashes, the verified fills, the node inserts into the cache and the
-// write-backs of updated nodes, and can present a line as all zero and replace one entry on the
-// way out.
+// writes of rebuilt nodes, and can present a line as all zero and put the buffer's own entry in
+// place of the one it was read with. Node writes borrow one of eight write IDs until their B.
 module bm_tree_buffers
   import bm_pkg::*;
   import bm_tree_pkg::*;
@@ -14,47 +14,49 @@ module bm_tree_buffers
     input logic abort_i,
 
     // Buffer setup and release
-    input  logic                           define_valid_i,
-    input  node_index_t                    define_index_i,
-    input  line_addr_t                     define_line_i,
-    input  logic        [ ENTRY_POS_W-1:0] define_entry_pos_i,
-    input  logic                           define_read_i,
-    output logic                           define_ready_o,
-    input  logic        [  WALK_SLOTS-1:0] release_i,
+    input  logic                                             define_valid_i,
+    input  node_index_t                                      define_index_i,
+    input  line_addr_t                                       define_line_i,
+    input  logic        [ ENTRY_POS_W-1:0]                   define_entry_pos_i,
+    input  logic                                             define_read_i,
+    output logic                                             define_ready_o,
+    input  logic        [  WALK_SLOTS-1:0]                   release_i,
+    // New entries of rebuilt levels
+    input  logic        [  WALK_SLOTS-1:0]                   entry_write_i,
+    input  logic        [  WALK_SLOTS-1:0][WALK_LEVEL_W-1:0] entry_write_level_i,
+    input  tree_entry_t [  WALK_SLOTS-1:0]                   entry_write_value_i,
     // Line streamed in from the eviction buffer
-    input  logic                           line_valid_i,
-    input  node_index_t                    line_index_i,
-    input  logic        [  AXI_DATA_W-1:0] line_data_i,
-    // Node words probed from the cache by an update walk
-    input  logic                           probe_write_i,
-    input  node_index_t                    probe_index_i,
-    input  logic        [      BEAT_W-1:0] probe_word_i,
-    input  logic        [  AXI_DATA_W-1:0] probe_data_i,
+    input  logic                                             stream_define_i,
+    input  line_addr_t                                       stream_line_i,
+    input  logic                                             line_valid_i,
+    input  node_index_t                                      line_index_i,
+    input  logic        [  AXI_DATA_W-1:0]                   line_data_i,
     // Buffer status
-    output logic        [NODE_BUFFERS-1:0] arrived_o,
-    output logic        [NODE_BUFFERS-1:0] err_o,
-    output logic        [NODE_BUFFERS-1:0] tag_valid_o,
-    output tag_t        [NODE_BUFFERS-1:0] tag_o,
-    output tree_entry_t [NODE_BUFFERS-1:0] entry_o,
-    output line_addr_t  [NODE_BUFFERS-1:0] line_o,
+    output logic        [NODE_BUFFERS-1:0]                   arrived_o,
+    output logic        [NODE_BUFFERS-1:0]                   err_o,
+    output logic        [NODE_BUFFERS-1:0]                   tag_valid_o,
+    output tag_t        [NODE_BUFFERS-1:0]                   tag_o,
+    output tree_entry_t [NODE_BUFFERS-1:0]                   entry_o,
+    output line_addr_t  [NODE_BUFFERS-1:0]                   line_o,
     // Line jobs
-    input  logic                           job_valid_i,
-    input  line_job_t                      job_i,
-    output logic                           job_ready_o,
-    output logic                           job_done_o,
-    output logic        [ WALK_SLOT_W-1:0] job_done_slot_o,
+    input  logic                                             job_valid_i,
+    input  line_job_t                                        job_i,
+    output logic                                             job_ready_o,
+    output logic                                             write_room_o,
+    output logic                                             job_done_o,
+    output logic        [ WALK_SLOT_W-1:0]                   job_done_slot_o,
     // Insert beats towards the cache
-    output logic                           insert_valid_o,
-    output node_index_t                    insert_index_o,
-    output line_addr_t                     insert_line_o,
-    output logic        [      BEAT_W-1:0] insert_word_o,
-    output logic        [  AXI_DATA_W-1:0] insert_data_o,
-    input  logic                           insert_ready_i,
-    output logic                           insert_active_o,
+    output logic                                             insert_valid_o,
+    output node_index_t                                      insert_index_o,
+    output line_addr_t                                       insert_line_o,
+    output logic        [      BEAT_W-1:0]                   insert_word_o,
+    output logic        [  AXI_DATA_W-1:0]                   insert_data_o,
+    input  logic                                             insert_ready_i,
+    output logic                                             insert_active_o,
     // Write responses
-    output logic                           b_valid_o,
-    output node_index_t                    b_index_o,
-    output logic                           b_err_o,
+    output logic                                             b_valid_o,
+    output node_index_t                                      b_index_o,
+    output logic                                             b_err_o,
 
     // Verified fills into the cache
     output logic   tree_cache_fill_valid_o,
@@ -83,7 +85,8 @@ module bm_tree_buffers
     input  logic     mem_tree_b_valid_i,
     input  eng_b_t   mem_tree_b_i,
 
-    output logic busy_o
+    output logic busy_o,
+    output logic stream_busy_o
 );
 
   localparam int unsigned INDEX_W = $bits(node_index_t);
@@ -100,6 +103,8 @@ module bm_tree_buffers
   logic [NODE_BUFFERS-1:0] reading_q;
   logic [NODE_BUFFERS-1:0] err_q;
   logic [NODE_BUFFERS-1:0] tag_valid_q;
+  logic write_id_found;
+  logic [WRITE_ID_W-1:0] write_id_q;
 
   // Line store, one row per beat
 
@@ -210,8 +215,7 @@ module bm_tree_buffers
   logic [NODE_BUFFERS-1:0] arrive;
 
   assign r_index = read_id_buffer_q[mem_tree_r_i.index];
-  assign r_last = mem_tree_r_valid_i && mem_tree_r_i.last;
-  assign line_last = line_valid_i && (line_beat_q == LAST_BEAT);
+  assign r_last  = mem_tree_r_valid_i && mem_tree_r_i.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,16 +227,39 @@ module bm_tree_buffers
     end
   end
 
-  // Memory beats, streamed beats and probed words never meet. An update walk streams its line
-  // first, then probes, and reads memory only once every probe is answered, and it runs alone.
+  // Streamed rows and memory beats share the store's write port, and memory beats cannot wait.
+  // A streamed row therefore queues for a cycle without a memory beat. The launcher accepts no
+  // update while rows of the previous one wait, so four places are enough.
+  logic stream_valid_q;
+  logic stream_room;
+  node_index_t stream_index_q;
+  logic [BEAT_W-1:0] stream_beat_q;
+  logic [AXI_DATA_W-1:0] stream_data_q;
+  logic stream_write;
+  logic [$clog2(BEATS_PER_LINE+1)-1:0] stream_count_q;
+
+  assign stream_write = stream_valid_q && !mem_tree_r_valid_i;
+  assign line_last = stream_write && (stream_beat_q == LAST_BEAT);
+
+  bm_fifo #(
+      .WIDTH(INDEX_W + BEAT_W + AXI_DATA_W),
+      .DEPTH(BEATS_PER_LINE)
+  ) u_stream (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(line_valid_i && !flush_i),
+      .push_data_i ({line_index_i, line_beat_q, line_data_i}),
+      .push_ready_o(stream_room),
+      .pop_valid_o (stream_valid_q),
+      .pop_data_o  ({stream_index_q, stream_beat_q, stream_data_q}),
+      .pop_ready_i (stream_write),
+      .count_o     (stream_count_q)
+  );
+
   always_comb begin
-    store_write = mem_tree_r_valid_i || line_valid_i || probe_write_i;
-    store_write_addr = {probe_index_i, probe_word_i};
-    store_wdata = probe_data_i;
-    if (line_valid_i) begin
-      store_write_addr = {line_index_i, line_beat_q};
-      store_wdata = line_data_i;
-    end
+    store_write = mem_tree_r_valid_i || stream_write;
+    store_write_addr = {stream_index_q, stream_beat_q};
+    store_wdata = stream_data_q;
     if (mem_tree_r_valid_i) begin
       store_write_addr = {r_index, mem_tree_r_i.beat};
       store_wdata = mem_tree_r_i.data;
@@ -241,7 +268,7 @@ module bm_tree_buffers
 
   for (genvar n = 0; n < NODE_BUFFERS; n++) begin : g_arrive
     assign arrive[n] = (r_last && r_index == INDEX_W'(n))
-        || (line_last && line_index_i == INDEX_W'(n));
+        || (line_last && stream_index_q == INDEX_W'(n));
   end
 
   // Hash queue, one place per buffer
@@ -255,7 +282,7 @@ module bm_tree_buffers
   logic [$clog2(NODE_BUFFERS+1)-1:0] hash_count;
 
   assign hash_push = r_last || line_last;
-  assign hash_push_index = r_last ? r_index : line_index_i;
+  assign hash_push_index = r_last ? r_index : stream_index_q;
 
   bm_fifo #(
       .WIDTH(INDEX_W),
@@ -283,26 +310,27 @@ module bm_tree_buffers
   logic out_last_q;
   logic aw_valid_q;
   logic job_start;
+  logic job_take;
   line_job_t job_next;
   logic out_ready;
   logic out_fire;
   logic read_beat;
   logic job_finish;
 
-  assign job_ready_o = !job_active_q;
-  assign job_start = !job_active_q && (job_valid_i || hash_valid);
-  assign hash_pop = !job_active_q && !job_valid_i && hash_valid;
+  assign job_ready_o = !job_active_q && (job_i.kind != JOB_WRITE || write_id_found);
+  // A write waits for a free write ID, and a hash may start meanwhile
+  assign job_take = job_valid_i && job_ready_o;
+  assign job_start = !job_active_q && (job_take || hash_valid);
+  assign hash_pop = !job_active_q && !job_take && hash_valid;
 
   always_comb begin
     job_next = job_i;
-    if (!job_valid_i) begin
+    if (!job_take) begin
       job_next = '{
           kind: JOB_HASH,
           index: node_index_t'(hash_index),
           zero: 1'b0,
           replace: 1'b0,
-          replace_pos: '0,
-          replace_entry: '0,
           fail: 1'b0,
           mshr: '0
       };
@@ -312,7 +340,7 @@ module bm_tree_buffers
   always_comb begin
     unique case (job_q.kind)
       JOB_FILL: out_ready = cache_tree_fill_ready_i;
-      JOB_WRITE: out_ready = mem_tree_w_ready_i;
+      JOB_WRITE: out_ready = mem_tree_w_ready_i && !aw_valid_q;
       JOB_INSERT: out_ready = insert_ready_i;
       default: out_ready = mac_tree_gen_ready_i || abort_i;
     endcase
@@ -375,8 +403,8 @@ module bm_tree_buffers
 
   always_comb begin
     for (int half = 0; half < 2; half++) begin
-      if (job_q.replace && job_q.replace_pos == {out_beat_q, 1'(half)}) begin
-        out_data[TAG_W*half+:TAG_W] = job_q.replace_entry;
+      if (job_q.replace && entry_pos_q[job_q.index] == {out_beat_q, 1'(half)}) begin
+        out_data[TAG_W*half+:TAG_W] = entry_q[job_q.index];
       end else if (job_q.zero) begin
         out_data[TAG_W*half+:TAG_W] = '0;
       end else begin
@@ -418,25 +446,74 @@ module bm_tree_buffers
   assign tree_mem_w_o = '{data: out_data, last: out_last_q};
 
   assign tree_mem_aw_valid_o = aw_valid_q;
-  assign tree_mem_aw_o = '{index: ENG_INDEX_W'(job_q.index), line_addr: line_q[job_q.index]};
+  assign tree_mem_aw_o = '{index: ENG_INDEX_W'(write_id_q), line_addr: line_q[job_q.index]};
 
   assign job_done_o = job_finish;
   assign job_done_slot_o = job_q.index[INDEX_W-1-:WALK_SLOT_W];
 
-  // Write responses
+  // Write IDs. A node write borrows a free ID until its B, and the B finds its buffer through it.
   logic [WRITES_W-1:0] writes_q;
   logic write_issue;
   logic b_fire;
+  logic [WRITE_IDS-1:0] write_id_busy_q;
+  node_index_t [WRITE_IDS-1:0] write_id_buffer_q;
+  logic [WRITE_ID_W-1:0] write_id_free;
+  logic [WRITE_ID_W-1:0] b_id;
 
   assign write_issue = job_start && (job_next.kind == JOB_WRITE);
 
+  always_comb begin
+    write_id_found = 1'b0;
+    write_id_free  = '0;
+    for (int i = WRITE_IDS - 1; i >= 0; i--) begin
+      if (!write_id_busy_q[i]) begin
+        write_id_found = 1'b1;
+        write_id_free  = WRITE_ID_W'(i);
+      end
+    end
+  end
+
+  assign write_room_o = write_id_found;
   assign b_fire = mem_tree_b_valid_i;
+  assign b_id = WRITE_ID_W'(mem_tree_b_i.index);
   assign b_valid_o = b_fire;
-  assign b_index_o = node_index_t'(mem_tree_b_i.index);
+  assign b_index_o = write_id_buffer_q[b_id];
   assign b_err_o = (mem_tree_b_i.resp != AXI_RESP_OKAY);
+
+  for (genvar i = 0; i < WRITE_IDS; i++) begin : g_write_id
+    logic take_here;
+    logic free_here;
+
+    assign take_here = write_issue && (write_id_free == WRITE_ID_W'(i));
+    assign free_here = b_fire && (b_id == WRITE_ID_W'(i));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_id_busy_q[i] <= 1'b0;
+      end else if (flush_i) begin
+        write_id_busy_q[i] <= 1'b0;
+      end else if (take_here || free_here) begin
+        write_id_busy_q[i] <= take_here;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (take_here) begin
+        write_id_buffer_q[i] <= job_next.index;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_issue) begin
+      write_id_q <= write_id_free;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      writes_q <= '0;
+    end else if (flush_i) begin
       writes_q <= '0;
     end else if (write_issue || b_fire) begin
       writes_q <= writes_q + WRITES_W'(write_issue) - WRITES_W'(b_fire);
@@ -453,7 +530,8 @@ module bm_tree_buffers
     logic release_here;
     logic beat_here;
     logic entry_here;
-    logic probe_entry_here;
+    logic own_entry_here;
+    logic stream_here;
     logic hash_start_here;
     logic tag_here;
 
@@ -461,13 +539,9 @@ module bm_tree_buffers
     assign release_here = release_i[n/WALK_LEVELS];
     assign beat_here = mem_tree_r_valid_i && (r_index == INDEX_W'(n));
     assign entry_here = beat_here && (mem_tree_r_i.beat == entry_pos_q[n][ENTRY_POS_W-1:1]);
-    // Only slot 0 runs update walks, so only its buffers take probed words
-    if (n < WALK_LEVELS) begin : g_probe_entry
-      assign probe_entry_here = probe_write_i && (probe_index_i == INDEX_W'(n))
-          && (probe_word_i == entry_pos_q[n][ENTRY_POS_W-1:1]);
-    end else begin : g_no_probe_entry
-      assign probe_entry_here = 1'b0;
-    end
+    assign own_entry_here = entry_write_i[n/WALK_LEVELS]
+        && (entry_write_level_i[n/WALK_LEVELS] == WALK_LEVEL_W'(n % WALK_LEVELS));
+    assign stream_here = stream_define_i && (line_index_i == INDEX_W'(n));
     assign hash_start_here = job_start && (job_next.kind == JOB_HASH)
         && (job_next.index == INDEX_W'(n));
     assign tag_here = mac_tree_gen_valid_i && (gen_index == INDEX_W'(n));
@@ -503,13 +577,14 @@ module bm_tree_buffers
       if (define_here) begin
         line_q[n] <= define_line_i;
         entry_pos_q[n] <= define_entry_pos_i;
+      end else if (stream_here) begin
+        line_q[n] <= stream_line_i;
       end
       if (entry_here) begin
         entry_q[n] <= entry_pos_q[n][0] ? mem_tree_r_i.data[AXI_DATA_W-1:TAG_W]
             : mem_tree_r_i.data[TAG_W-1:0];
-      end else if (probe_entry_here) begin
-        entry_q[n] <= entry_pos_q[n][0] ? probe_data_i[AXI_DATA_W-1:TAG_W]
-            : probe_data_i[TAG_W-1:0];
+      end else if (own_entry_here) begin
+        entry_q[n] <= entry_write_value_i[n/WALK_LEVELS];
       end
       if (tag_here) begin
         tag_q[n] <= mac_tree_gen_rsp_i.tag;
@@ -524,9 +599,11 @@ module bm_tree_buffers
   assign entry_o = entry_q;
   assign line_o = line_q;
 
-  assign busy_o = ar_valid_q || (|reading_q) || hash_valid || job_active_q || (writes_q != '0);
+  assign busy_o = ar_valid_q || (|reading_q) || hash_valid || job_active_q || (writes_q != '0)
+      || stream_valid_q;
+  assign stream_busy_o = stream_valid_q || line_valid_i;
 
   logic unused_hash;
-  assign unused_hash = hash_ready ^ (^hash_count);
+  assign unused_hash = hash_ready ^ (^hash_count) ^ stream_room ^ (^stream_count_q);
 
 endmodule

@@ -1,9 +1,9 @@
 // Integrity tree engine, which also holds the root. Every counter-block miss of the metadata
-// cache is filled through a verify walk, and every dirty counter block leaves the eviction buffer
-// only after an update walk has put its new tag into the tree. Verified nodes are kept in the
-// metadata cache as clean lines, and updated nodes are written through to memory. Verify walks
-// run side by side in the walk slots, while an update walk runs alone in slot 0, so no walk ever
-// checks against an entry or a cached node that changes.
+// cache is filled through a verify walk, and every dirty counter block or node leaves the
+// eviction buffer only after an update walk has put its new entry into the lowest ancestor on
+// chip (or the root). Walks of both kinds run side by side in the slots. The launcher gives each
+// one exclusive claims on the nodes it reads or rebuilds, so no two walks ever read, rebuild or
+// insert the same node, and the ancestor an update walk patches stays pinned in the cache.
 module bm_tree_engine
   import bm_pkg::*;
   import bm_tree_pkg::*;
@@ -50,16 +50,19 @@ module bm_tree_engine
     input  logic                         cache_tree_fill_ready_i,
 
     // Update walks
-    input  logic                        cache_tree_update_valid_i,
-    input  line_addr_t                  cache_tree_update_line_i,
-    input  logic                        cache_tree_update_urgent_i,
-    output logic                        tree_cache_update_ready_o,
-    input  logic                        cache_tree_line_valid_i,
-    input  logic       [AXI_DATA_W-1:0] cache_tree_line_data_i,
-    output logic                        tree_cache_update_done_o,
-    output logic                        tree_cache_update_drop_o,
+    input  logic                           cache_tree_update_valid_i,
+    input  line_addr_t                     cache_tree_update_line_i,
+    input  tree_level_t                    cache_tree_update_level_i,
+    input  logic        [TREE_ENTRY_W-1:0] cache_tree_update_entry_i,
+    output logic                           tree_cache_update_ready_o,
+    input  logic                           cache_tree_line_valid_i,
+    input  logic        [  AXI_DATA_W-1:0] cache_tree_line_data_i,
+    output logic                           tree_cache_update_done_o,
+    output logic                           tree_cache_update_drop_o,
+    output logic        [TREE_ENTRY_W-1:0] tree_cache_update_entry_o,
+    input  logic                           cache_tree_evict_free_i,
 
-    // Node probes, inserts and patches
+    // Node probes, inserts, patches and unpins
     output logic      tree_cache_req_valid_o,
     output meta_req_t tree_cache_req_o,
     input  logic      cache_tree_req_ready_i,
@@ -89,15 +92,29 @@ module bm_tree_engine
 
   assign root_clear = ctrl_flush_i || ctrl_zeroize_i;
 
-  // Only slot 0 runs update walks, so only slot 0 writes the root
+  // Two slots never write one root entry at once, because both would have claimed its node
   for (genvar e = 0; e < TREE_ARITY; e++) begin : g_root
+    logic write_here;
+    tree_entry_t write_entry;
+
+    always_comb begin
+      write_here  = 1'b0;
+      write_entry = '0;
+      for (int s = 0; s < WALK_SLOTS; s++) begin
+        if (root_write[s] && root_write_pos[s] == ENTRY_POS_W'(e)) begin
+          write_here  = 1'b1;
+          write_entry = root_write_entry[s];
+        end
+      end
+    end
+
     always_ff @(posedge clk_gated or negedge rst_ni) begin
       if (!rst_ni) begin
         root_q[e] <= '0;
       end else if (root_clear) begin
         root_q[e] <= '0;
-      end else if (root_write[0] && root_write_pos[0] == ENTRY_POS_W'(e)) begin
-        root_q[e] <= root_write_entry[0];
+      end else if (write_here) begin
+        root_q[e] <= write_entry;
       end
     end
   end
@@ -106,13 +123,19 @@ module bm_tree_engine
 
   logic [WALK_SLOTS-1:0] slot_idle;
   logic [WALK_SLOTS-1:0] slot_update;
+  logic [WALK_SLOTS-1:0] slot_pinned;
   logic [WALK_SLOTS-1:0] slot_start;
+  walk_start_t start;
+  line_addr_t start_line;
   logic [WALK_SLOTS-1:0] define_valid;
   node_index_t define_index[WALK_SLOTS];
   line_addr_t define_line[WALK_SLOTS];
   logic [WALK_SLOTS-1:0][ENTRY_POS_W-1:0] define_entry_pos;
   logic [WALK_SLOTS-1:0] define_read;
   logic [WALK_SLOTS-1:0] define_grant;
+  logic [WALK_SLOTS-1:0] entry_write;
+  logic [WALK_SLOTS-1:0][WALK_LEVEL_W-1:0] entry_write_level;
+  tree_entry_t [WALK_SLOTS-1:0] entry_write_value;
   logic [WALK_SLOTS-1:0] release_slot;
   logic [WALK_SLOTS-1:0] check_request;
   logic [WALK_SLOTS-1:0] check_grant;
@@ -122,15 +145,16 @@ module bm_tree_engine
   line_job_t job[WALK_SLOTS];
   logic [WALK_SLOTS-1:0] job_grant;
   logic [WALK_SLOTS-1:0] job_done_slot;
-  logic [WALK_SLOTS-1:0] update_done;
-  logic [WALK_SLOTS-1:0] update_drop;
+  logic [WALK_SLOTS-1:0] report_valid;
+  logic [WALK_SLOTS-1:0] report_drop;
+  logic [WALK_SLOTS-1:0][TREE_ENTRY_W-1:0] report_entry;
+  logic [WALK_SLOTS-1:0] report_grant;
   logic [WALK_SLOTS-1:0] fault_valid;
   fault_t fault[WALK_SLOTS];
   logic [WALK_SLOTS-1:0] node_req_valid;
   meta_req_t node_req[WALK_SLOTS];
   node_req_owner_t node_req_owner[WALK_SLOTS];
   logic [WALK_SLOTS-1:0] node_req_grant;
-  logic [WALK_SLOTS-1:0] node_rsp_valid;
   logic [WALK_SLOTS-1:0] node_pending;
   node_req_owner_t owner_head;
 
@@ -143,6 +167,7 @@ module bm_tree_engine
 
   logic define_ready;
   logic job_ready;
+  logic write_room;
   logic job_done;
   logic [WALK_SLOT_W-1:0] job_done_owner;
   logic b_valid;
@@ -150,65 +175,84 @@ module bm_tree_engine
   logic b_err;
   logic abort;
   logic buffers_busy;
+  logic stream_busy;
+  logic launch_busy;
 
   assign abort = ctrl_zeroize_i || cfg_i.fail;
 
-  localparam int unsigned VERIFY_WAIT_W = 10;
+  // Launcher and claims
 
-  // Start: verify walks take any free slot unless an update walk is due or running, and an
-  // update walk waits until every slot is free. A verify walk that has waited 1,023 cycles goes
-  // first even when the eviction buffer is more than half full. Without that turn, slow node
-  // writes let urgent update walks run back to back while every read that needs a fill waits.
+  logic launch_req_valid;
+  meta_req_t launch_req;
+  node_req_owner_t launch_req_owner;
+  logic launch_req_grant;
+  logic launch_rsp_valid;
+  logic [WALK_SLOTS-1:0] claim_valid;
+  line_addr_t [WALK_SLOTS-1:0] claim_page;
+  tree_level_t [WALK_SLOTS-1:0] claim_low;
+  tree_level_t [WALK_SLOTS-1:0] claim_high;
 
-  logic any_update;
-  logic all_idle;
-  logic update_due;
-  logic update_start;
-  logic verify_free_found;
-  logic [WALK_SLOT_W-1:0] verify_slot;
-  logic verify_start;
-  logic verify_turn;
-  logic [VERIFY_WAIT_W-1:0] verify_wait_q;
+  bm_tree_launch u_launch (
+      .clk_i           (clk_gated),
+      .rst_ni          (rst_ni),
+      .flush_i         (ctrl_flush_i),
+      .abort_i         (abort),
+      .cfg_i           (cfg_i),
+      .verify_valid_i  (cache_tree_verify_valid_i),
+      .verify_line_i   (cache_tree_verify_line_i),
+      .verify_mshr_i   (cache_tree_verify_mshr_i),
+      .verify_ready_o  (tree_cache_verify_ready_o),
+      .update_valid_i  (cache_tree_update_valid_i),
+      .update_line_i   (cache_tree_update_line_i),
+      .update_level_i  (cache_tree_update_level_i),
+      .update_entry_i  (cache_tree_update_entry_i),
+      .update_ready_o  (tree_cache_update_ready_o),
+      .evict_free_i    (cache_tree_evict_free_i),
+      .slot_idle_i     (slot_idle),
+      .slot_release_i  (release_slot),
+      .start_valid_o   (slot_start),
+      .start_o         (start),
+      .start_line_o    (start_line),
+      .stream_busy_i   (stream_busy),
+      .node_req_valid_o(launch_req_valid),
+      .node_req_o      (launch_req),
+      .node_req_owner_o(launch_req_owner),
+      .node_req_grant_i(launch_req_grant),
+      .node_rsp_valid_i(launch_rsp_valid),
+      .node_rsp_owner_i(owner_head),
+      .node_rsp_i      (cache_tree_rsp_i),
+      .claim_valid_o   (claim_valid),
+      .claim_page_o    (claim_page),
+      .claim_low_o     (claim_low),
+      .claim_high_o    (claim_high),
+      .busy_o          (launch_busy)
+  );
 
-  assign any_update = |slot_update;
-  assign all_idle = &slot_idle;
-  assign update_due = cache_tree_update_valid_i
-      && ((cache_tree_update_urgent_i && !verify_turn) || !cache_tree_verify_valid_i);
-  assign update_start = update_due && all_idle;
+  // The streamed line of an update walk goes to the buffer of its own level in its slot
+  logic stream_define;
+  node_index_t stream_index_q;
+  logic [WALK_SLOT_W-1:0] start_slot;
+
+  always_comb begin
+    start_slot = '0;
+    for (int s = WALK_SLOTS - 1; s >= 0; s--) begin
+      if (slot_start[s]) start_slot = WALK_SLOT_W'(s);
+    end
+  end
+
+  assign stream_define = (|slot_start) && start.update;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
-      verify_wait_q <= '0;
-    end else if ((verify_start || !cache_tree_verify_valid_i) && verify_wait_q != '0) begin
-      verify_wait_q <= '0;
-    end else if (cache_tree_verify_valid_i && !verify_start && !verify_turn) begin
-      verify_wait_q <= verify_wait_q + 1'b1;
+      stream_index_q <= '0;
+    end else if (stream_define) begin
+      stream_index_q <= {start_slot, start.bottom[WALK_LEVEL_W-1:0]};
     end
   end
 
-  assign verify_turn = &verify_wait_q;
-
-  always_comb begin
-    verify_free_found = 1'b0;
-    verify_slot = '0;
-    for (int s = WALK_SLOTS - 1; s >= 0; s--) begin
-      if (slot_idle[s]) begin
-        verify_free_found = 1'b1;
-        verify_slot = WALK_SLOT_W'(s);
-      end
-    end
-  end
-
-  assign verify_start = cache_tree_verify_valid_i && verify_free_found && !any_update
-      && !update_due;
-
-  assign tree_cache_verify_ready_o = verify_start;
-  assign tree_cache_update_ready_o = update_start;
-
-  for (genvar s = 0; s < WALK_SLOTS; s++) begin : g_start
-    assign slot_start[s] = (s == 0 && update_start)
-        || (verify_start && verify_slot == WALK_SLOT_W'(s));
-  end
+  node_index_t stream_index;
+  assign stream_index = stream_define ? {start_slot, start.bottom[WALK_LEVEL_W-1:0]}
+      : stream_index_q;
 
   // Shared resources go to the lowest slot that asks
 
@@ -216,19 +260,23 @@ module bm_tree_engine
     logic lower_define;
     logic lower_job;
     logic lower_check;
+    logic lower_report;
     if (s == 0) begin : g_first
       assign lower_define = 1'b0;
       assign lower_job = 1'b0;
       assign lower_check = 1'b0;
+      assign lower_report = 1'b0;
     end else begin : g_other
       assign lower_define = |define_valid[s-1:0];
       assign lower_job = |job_offer[s-1:0];
       assign lower_check = |check_request[s-1:0];
+      assign lower_report = |report_valid[s-1:0];
     end
     assign define_grant[s] = define_valid[s] && !lower_define;
     assign job_grant[s] = job_offer[s] && !lower_job;
     // One slot checks at a time, which keeps the fault output to one event a cycle
     assign check_grant[s] = check_request[s] && !lower_check && !(|in_check);
+    assign report_grant[s] = report_valid[s] && !lower_report;
     assign job_done_slot[s] = job_done && (job_done_owner == WALK_SLOT_W'(s));
   end
 
@@ -236,62 +284,77 @@ module bm_tree_engine
     bm_tree_walk #(
         .SLOT(s)
     ) u_slot (
-        .clk_i             (clk_gated),
-        .rst_ni            (rst_ni),
-        .flush_i           (ctrl_flush_i),
-        .abort_i           (abort),
-        .cfg_i             (cfg_i),
-        .start_valid_i     (slot_start[s]),
-        .start_update_i    (update_start),
-        .start_line_i      (update_start ? cache_tree_update_line_i : cache_tree_verify_line_i),
-        .start_mshr_i      (cache_tree_verify_mshr_i),
-        .idle_o            (slot_idle[s]),
-        .update_o          (slot_update[s]),
-        .define_valid_o    (define_valid[s]),
-        .define_index_o    (define_index[s]),
-        .define_line_o     (define_line[s]),
-        .define_entry_pos_o(define_entry_pos[s]),
-        .define_read_o     (define_read[s]),
-        .define_ready_i    (define_grant[s] && define_ready),
-        .release_o         (release_slot[s]),
-        .node_req_valid_o  (node_req_valid[s]),
-        .node_req_o        (node_req[s]),
-        .node_req_owner_o  (node_req_owner[s]),
-        .node_req_grant_i  (node_req_grant[s]),
-        .node_rsp_valid_i  (node_rsp_valid[s]),
-        .node_rsp_owner_i  (owner_head),
-        .node_rsp_i        (cache_tree_rsp_i),
-        .node_pending_i    (node_pending[s]),
-        .arrived_i         (arrived[s*WALK_LEVELS+:WALK_LEVELS]),
-        .err_i             (err[s*WALK_LEVELS+:WALK_LEVELS]),
-        .tag_valid_i       (tag_valid[s*WALK_LEVELS+:WALK_LEVELS]),
-        .tag_i             (tag[s*WALK_LEVELS+:WALK_LEVELS]),
-        .entry_i           (entry[s*WALK_LEVELS+:WALK_LEVELS]),
-        .line_i            (line[s*WALK_LEVELS+:WALK_LEVELS]),
-        .check_request_o   (check_request[s]),
-        .check_grant_i     (check_grant[s]),
-        .in_check_o        (in_check[s]),
-        .root_i            (root_q),
-        .root_write_o      (root_write[s]),
-        .root_write_pos_o  (root_write_pos[s]),
-        .root_write_entry_o(root_write_entry[s]),
-        .job_valid_o       (job_valid[s]),
-        .job_o             (job[s]),
-        .job_ready_i       (job_grant[s] && job_ready),
-        .job_done_i        (job_done_slot[s]),
-        .b_valid_i         (b_valid),
-        .b_err_i           (b_err),
-        .b_index_i         (b_index),
-        .update_done_o     (update_done[s]),
-        .update_drop_o     (update_drop[s]),
-        .fault_valid_o     (fault_valid[s]),
-        .fault_o           (fault[s])
+        .clk_i              (clk_gated),
+        .rst_ni             (rst_ni),
+        .flush_i            (ctrl_flush_i),
+        .abort_i            (abort),
+        .cfg_i              (cfg_i),
+        .start_valid_i      (slot_start[s]),
+        .start_i            (start),
+        .idle_o             (slot_idle[s]),
+        .update_o           (slot_update[s]),
+        .define_valid_o     (define_valid[s]),
+        .define_index_o     (define_index[s]),
+        .define_line_o      (define_line[s]),
+        .define_entry_pos_o (define_entry_pos[s]),
+        .define_read_o      (define_read[s]),
+        .define_ready_i     (define_grant[s] && define_ready),
+        .entry_write_o      (entry_write[s]),
+        .entry_write_level_o(entry_write_level[s]),
+        .entry_write_value_o(entry_write_value[s]),
+        .release_o          (release_slot[s]),
+        .arrived_i          (arrived[s*WALK_LEVELS+:WALK_LEVELS]),
+        .err_i              (err[s*WALK_LEVELS+:WALK_LEVELS]),
+        .tag_valid_i        (tag_valid[s*WALK_LEVELS+:WALK_LEVELS]),
+        .tag_i              (tag[s*WALK_LEVELS+:WALK_LEVELS]),
+        .entry_i            (entry[s*WALK_LEVELS+:WALK_LEVELS]),
+        .line_i             (line[s*WALK_LEVELS+:WALK_LEVELS]),
+        .node_req_valid_o   (node_req_valid[s]),
+        .node_req_o         (node_req[s]),
+        .node_req_owner_o   (node_req_owner[s]),
+        .node_req_grant_i   (node_req_grant[s]),
+        .node_pending_i     (node_pending[s]),
+        .check_request_o    (check_request[s]),
+        .check_grant_i      (check_grant[s]),
+        .in_check_o         (in_check[s]),
+        .root_i             (root_q),
+        .root_write_o       (root_write[s]),
+        .root_write_pos_o   (root_write_pos[s]),
+        .root_write_entry_o (root_write_entry[s]),
+        .job_valid_o        (job_valid[s]),
+        .job_o              (job[s]),
+        .job_ready_i        (job_grant[s] && job_ready),
+        .job_done_i         (job_done_slot[s]),
+        .b_valid_i          (b_valid),
+        .b_err_i            (b_err),
+        .b_index_i          (b_index),
+        .report_valid_o     (report_valid[s]),
+        .report_drop_o      (report_drop[s]),
+        .report_entry_o     (report_entry[s]),
+        .report_grant_i     (report_grant[s]),
+        .pinned_o           (slot_pinned[s]),
+        .fault_valid_o      (fault_valid[s]),
+        .fault_o            (fault[s])
     );
   end
 
+  // End of update walks, one a cycle
+
+  logic [WALK_SLOT_W-1:0] report_slot;
+
+  always_comb begin
+    report_slot = '0;
+    for (int s = WALK_SLOTS - 1; s >= 0; s--) begin
+      if (report_valid[s]) report_slot = WALK_SLOT_W'(s);
+    end
+  end
+
+  assign tree_cache_update_done_o  = |report_valid;
+  assign tree_cache_update_drop_o  = (|report_valid) && report_drop[report_slot];
+  assign tree_cache_update_entry_o = report_entry[report_slot];
+
   // Node requests to the metadata cache. The line reader's insert beats go first and keep the
-  // port for the four words of a node, and otherwise the lowest slot that asks gets it. Only
-  // slot 0 runs update walks, so only its requests carry patch data.
+  // port for the four words of a node, then the launcher, then the lowest slot that asks.
 
   logic insert_valid;
   node_index_t insert_index;
@@ -304,7 +367,6 @@ module bm_tree_engine
 
   logic cache_req_valid_q;
   meta_req_t cache_req_q;
-  logic [META_TAG_W-1:0] cache_tag_q;
   logic cache_req_free;
   logic insert_fire;
   logic node_req_push;
@@ -315,13 +377,13 @@ module bm_tree_engine
   logic owner_valid;
   logic [$bits(node_req_owner_t)-1:0] owner_head_bits;
   logic [NODE_REQ_COUNT_W-1:0] owner_count;
-  logic [WALK_SLOT_W-1:0] request_slot;
-  logic [WALK_SLOT_W-1:0] answer_slot;
-  logic probe_write;
+  logic port_free;
 
   assign cache_req_free = !cache_req_valid_q || cache_tree_req_ready_i;
-  assign insert_ready = cache_req_free && owner_room;
+  assign port_free = cache_req_free && owner_room;
+  assign insert_ready = port_free;
   assign insert_fire = insert_valid && insert_ready;
+  assign launch_req_grant = launch_req_valid && !insert_active && port_free;
 
   for (genvar s = 0; s < WALK_SLOTS; s++) begin : g_node_grant
     logic lower_node;
@@ -331,10 +393,10 @@ module bm_tree_engine
       assign lower_node = |node_req_valid[s-1:0];
     end
     assign node_req_grant[s] = node_req_valid[s] && !lower_node && !insert_active
-        && cache_req_free && owner_room;
+        && !launch_req_valid && port_free;
   end
 
-  assign node_req_push = insert_fire || (|node_req_grant);
+  assign node_req_push = insert_fire || launch_req_grant || (|node_req_grant);
 
   always_comb begin
     node_req_next = '{
@@ -344,29 +406,43 @@ module bm_tree_engine
         word: insert_word,
         wmask: 2'b11,
         wdata: insert_data,
-        tag: cache_tag_q
+        tag: META_TAG_W'(insert_index[$bits(node_index_t)-1-:WALK_SLOT_W])
     };
-    owner_next = '{kind: NODE_REQ_INSERT, index: insert_index, word: insert_word};
+    owner_next = '{
+        launcher: 1'b0,
+        slot: insert_index[$bits(node_index_t)-1-:WALK_SLOT_W],
+        kind: NODE_REQ_INSERT,
+        level: insert_index[WALK_LEVEL_W-1:0]
+    };
     if (!insert_valid) begin
-      for (int s = WALK_SLOTS - 1; s >= 0; s--) begin
-        if (node_req_valid[s]) begin
-          node_req_next = node_req[s];
-          owner_next = node_req_owner[s];
+      if (launch_req_valid) begin
+        node_req_next = launch_req;
+        owner_next = launch_req_owner;
+      end else begin
+        for (int s = WALK_SLOTS - 1; s >= 0; s--) begin
+          if (node_req_valid[s]) begin
+            node_req_next = node_req[s];
+            owner_next = node_req_owner[s];
+          end
         end
       end
-      node_req_next.tag   = cache_tag_q;
-      node_req_next.wdata = node_req[0].wdata;
     end
   end
+
+  // The cache wants tags that are unique while open. The slot sits in the low bits, and a
+  // sequence number above it, which wraps only after as many requests as the owner queue holds.
+  localparam int unsigned SEQUENCE_W = META_TAG_W - WALK_SLOT_W;
+
+  logic [SEQUENCE_W-1:0] sequence_q;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       cache_req_valid_q <= 1'b0;
-      cache_tag_q <= '0;
+      sequence_q <= '0;
     end else if (node_req_push || cache_tree_req_ready_i) begin
       cache_req_valid_q <= node_req_push;
       if (node_req_push) begin
-        cache_tag_q <= cache_tag_q + 1'b1;
+        sequence_q <= sequence_q + 1'b1;
       end
     end
   end
@@ -374,6 +450,7 @@ module bm_tree_engine
   always_ff @(posedge clk_gated) begin
     if (node_req_push) begin
       cache_req_q <= node_req_next;
+      cache_req_q.tag <= {sequence_q, owner_next.slot};
     end
   end
 
@@ -397,20 +474,21 @@ module bm_tree_engine
       .count_o     (owner_count)
   );
 
-  assign owner_head   = node_req_owner_t'(owner_head_bits);
-  assign request_slot = owner_next.index[$bits(node_index_t)-1-:WALK_SLOT_W];
-  assign answer_slot  = owner_head.index[$bits(node_index_t)-1-:WALK_SLOT_W];
+  assign owner_head = node_req_owner_t'(owner_head_bits);
+  assign launch_rsp_valid = cache_tree_rsp_valid_i && owner_head.launcher;
 
-  // An insert job starts only with room for its four words and one probe granted beside it
-  assign insert_room  = (owner_count <= NODE_REQ_COUNT_W'(NODE_REQS - BEATS_PER_LINE - 1));
+  // An insert job starts only with room for its four words
+  assign insert_room = (owner_count <= NODE_REQ_COUNT_W'(NODE_REQS - BEATS_PER_LINE - 1));
 
   for (genvar s = 0; s < WALK_SLOTS; s++) begin : g_answer
     logic push_here;
     logic pop_here;
     logic [NODE_REQ_COUNT_W-1:0] pending_q;
 
-    assign push_here = node_req_push && (request_slot == WALK_SLOT_W'(s));
-    assign pop_here  = cache_tree_rsp_valid_i && (answer_slot == WALK_SLOT_W'(s));
+    assign push_here = node_req_push && !owner_next.launcher
+        && (owner_next.slot == WALK_SLOT_W'(s));
+    assign pop_here = cache_tree_rsp_valid_i && !owner_head.launcher
+        && (owner_head.slot == WALK_SLOT_W'(s));
 
     always_ff @(posedge clk_gated or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -421,13 +499,9 @@ module bm_tree_engine
     end
 
     assign node_pending[s] = (pending_q != '0);
-    assign node_rsp_valid[s] = pop_here && (owner_head.kind == NODE_REQ_PROBE);
-    assign job_offer[s] = job_valid[s] && (job[s].kind != JOB_INSERT || insert_room);
+    assign job_offer[s] = job_valid[s] && (job[s].kind != JOB_INSERT || insert_room)
+        && (job[s].kind != JOB_WRITE || write_room);
   end
-
-  // Words probed by an update walk go into its node buffers
-  assign probe_write = cache_tree_rsp_valid_i && (owner_head.kind == NODE_REQ_PROBE)
-      && !cache_tree_rsp_i.miss && slot_update[answer_slot];
 
   // Buffer requests of the granted slot
 
@@ -458,13 +532,14 @@ module bm_tree_engine
       .define_read_i          (define_read[define_slot]),
       .define_ready_o         (define_ready),
       .release_i              (release_slot),
+      .entry_write_i          (entry_write),
+      .entry_write_level_i    (entry_write_level),
+      .entry_write_value_i    (entry_write_value),
+      .stream_define_i        (stream_define),
+      .stream_line_i          (start_line),
       .line_valid_i           (cache_tree_line_valid_i),
-      .line_index_i           ('0),
+      .line_index_i           (stream_index),
       .line_data_i            (cache_tree_line_data_i),
-      .probe_write_i          (probe_write),
-      .probe_index_i          (owner_head.index),
-      .probe_word_i           (owner_head.word),
-      .probe_data_i           (cache_tree_rsp_i.rdata),
       .arrived_o              (arrived),
       .err_o                  (err),
       .tag_valid_o            (tag_valid),
@@ -474,6 +549,7 @@ module bm_tree_engine
       .job_valid_i            (|job_offer),
       .job_i                  (job[job_slot]),
       .job_ready_o            (job_ready),
+      .write_room_o           (write_room),
       .job_done_o             (job_done),
       .job_done_slot_o        (job_done_owner),
       .insert_valid_o         (insert_valid),
@@ -507,7 +583,8 @@ module bm_tree_engine
       .mem_tree_w_ready_i     (mem_tree_w_ready_i),
       .mem_tree_b_valid_i     (mem_tree_b_valid_i),
       .mem_tree_b_i           (mem_tree_b_i),
-      .busy_o                 (buffers_busy)
+      .busy_o                 (buffers_busy),
+      .stream_busy_o          (stream_busy)
   );
 
   // Faults
@@ -534,22 +611,23 @@ module bm_tree_engine
 
   assign tree_ctrl_fault_valid_o = fault_valid_q;
   assign tree_ctrl_fault_o = fault_q;
-  assign tree_cache_update_done_o = update_done[0];
-  assign tree_cache_update_drop_o = update_drop[0];
 
   // Activity
 
-  assign tree_ctrl_busy_o = !all_idle || buffers_busy || owner_valid || cache_req_valid_q;
+  logic all_idle;
+  assign all_idle = &slot_idle;
+
+  assign tree_ctrl_busy_o = !all_idle || buffers_busy || owner_valid || cache_req_valid_q
+      || launch_busy;
 
   assign clock_enable = !all_idle || buffers_busy || cache_tree_verify_valid_i
       || cache_tree_update_valid_i || cache_tree_line_valid_i || mem_tree_r_valid_i
       || mem_tree_b_valid_i || mac_tree_gen_valid_i || root_clear || fault_valid_q
-      || cache_tree_rsp_valid_i || owner_valid || cache_req_valid_q;
+      || cache_tree_rsp_valid_i || owner_valid || cache_req_valid_q || launch_busy;
 
-  logic unused_updates;
-  assign unused_updates = ^update_done[WALK_SLOTS-1:1] ^ (^update_drop[WALK_SLOTS-1:1])
-      ^ (^root_write[WALK_SLOTS-1:1])
-      ^ (^root_write_pos[WALK_SLOTS-1:1]) ^ (^root_write_entry[WALK_SLOTS-1:1])
-      ^ cache_tree_rsp_i.err ^ (^cache_tree_rsp_i.tag) ^ owner_valid;
+  logic unused_signals;
+  assign unused_signals = ^{cache_tree_rsp_i.err, cache_tree_rsp_i.tag, owner_valid,
+                            slot_update, slot_pinned, claim_valid, claim_page, claim_low,
+                            claim_high};
 
 endmodule

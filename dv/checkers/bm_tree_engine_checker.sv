@@ -3,51 +3,60 @@ module bm_tree_engine_checker
   import bm_pkg::*;
   import bm_tree_pkg::*;
 (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input cfg_t                           cfg_i,
-    input logic                           ctrl_flush_i,
-    input logic                           ctrl_zeroize_i,
-    input logic                           tree_ctrl_busy_o,
-    input logic                           tree_mac_gen_valid_o,
-    input mac_gen_beat_t                  tree_mac_gen_beat_o,
-    input logic                           mac_tree_gen_ready_i,
-    input logic                           mac_tree_gen_valid_i,
-    input mac_gen_rsp_t                   mac_tree_gen_rsp_i,
-    input logic                           tree_mem_ar_valid_o,
-    input eng_cmd_t                       tree_mem_ar_o,
-    input logic                           mem_tree_ar_ready_i,
-    input logic                           mem_tree_r_valid_i,
-    input eng_r_t                         mem_tree_r_i,
-    input logic                           tree_mem_aw_valid_o,
-    input eng_cmd_t                       tree_mem_aw_o,
-    input logic                           mem_tree_aw_ready_i,
-    input logic                           tree_mem_w_valid_o,
-    input eng_w_t                         tree_mem_w_o,
-    input logic                           mem_tree_w_ready_i,
-    input logic                           mem_tree_b_valid_i,
-    input eng_b_t                         mem_tree_b_i,
-    input logic                           cache_tree_verify_valid_i,
-    input logic                           tree_cache_verify_ready_o,
-    input logic                           tree_cache_fill_valid_o,
-    input eng_r_t                         tree_cache_fill_o,
-    input logic                           cache_tree_fill_ready_i,
-    input logic                           cache_tree_update_valid_i,
-    input logic                           tree_cache_update_ready_o,
-    input logic                           cache_tree_line_valid_i,
-    input logic                           tree_cache_update_done_o,
-    input logic                           tree_cache_req_valid_o,
-    input meta_req_t                      tree_cache_req_o,
-    input logic                           cache_tree_req_ready_i,
-    input logic                           cache_tree_rsp_valid_i,
-    input meta_rsp_t                      cache_tree_rsp_i,
-    input logic                           probe_write,
-    input logic                           tree_ctrl_fault_valid_o,
-    input fault_t                         tree_ctrl_fault_o,
-    input logic          [WALK_SLOTS-1:0] slot_idle,
-    input logic          [WALK_SLOTS-1:0] slot_update,
-    input tree_entry_t   [TREE_ARITY-1:0] root_q,
-    input logic                           clock_enable
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input cfg_t                             cfg_i,
+    input logic                             ctrl_flush_i,
+    input logic                             ctrl_zeroize_i,
+    input logic                             tree_ctrl_busy_o,
+    input logic                             tree_mac_gen_valid_o,
+    input mac_gen_beat_t                    tree_mac_gen_beat_o,
+    input logic                             mac_tree_gen_ready_i,
+    input logic                             mac_tree_gen_valid_i,
+    input mac_gen_rsp_t                     mac_tree_gen_rsp_i,
+    input logic                             tree_mem_ar_valid_o,
+    input eng_cmd_t                         tree_mem_ar_o,
+    input logic                             mem_tree_ar_ready_i,
+    input logic                             mem_tree_r_valid_i,
+    input eng_r_t                           mem_tree_r_i,
+    input logic                             tree_mem_aw_valid_o,
+    input eng_cmd_t                         tree_mem_aw_o,
+    input logic                             mem_tree_aw_ready_i,
+    input logic                             tree_mem_w_valid_o,
+    input eng_w_t                           tree_mem_w_o,
+    input logic                             mem_tree_w_ready_i,
+    input logic                             mem_tree_b_valid_i,
+    input eng_b_t                           mem_tree_b_i,
+    input logic                             cache_tree_verify_valid_i,
+    input logic                             tree_cache_verify_ready_o,
+    input logic                             tree_cache_fill_valid_o,
+    input eng_r_t                           tree_cache_fill_o,
+    input logic                             cache_tree_fill_ready_i,
+    input logic                             cache_tree_update_valid_i,
+    input logic                             tree_cache_update_ready_o,
+    input logic                             cache_tree_line_valid_i,
+    input logic                             tree_cache_update_done_o,
+    input logic                             tree_cache_req_valid_o,
+    input meta_req_t                        tree_cache_req_o,
+    input logic                             cache_tree_req_ready_i,
+    input logic                             cache_tree_rsp_valid_i,
+    input meta_rsp_t                        cache_tree_rsp_i,
+    input logic                             tree_cache_update_drop_o,
+    input logic          [TREE_ENTRY_W-1:0] tree_cache_update_entry_o,
+    input logic                             tree_ctrl_fault_valid_o,
+    input fault_t                           tree_ctrl_fault_o,
+    input logic          [  WALK_SLOTS-1:0] slot_idle,
+    input logic          [  WALK_SLOTS-1:0] slot_update,
+    input tree_entry_t   [  TREE_ARITY-1:0] root_q,
+    input logic          [  WALK_SLOTS-1:0] claim_valid,
+    input line_addr_t    [  WALK_SLOTS-1:0] claim_page,
+    input tree_level_t   [  WALK_SLOTS-1:0] claim_low,
+    input tree_level_t   [  WALK_SLOTS-1:0] claim_high,
+    input logic                             read_define,
+    input node_index_t                      read_define_index,
+    input line_addr_t                       read_define_line,
+    input logic                             stream_room,
+    input logic                             clock_enable
 );
 
   localparam int unsigned ENG_IDS = 2 ** ENG_INDEX_W;
@@ -134,6 +143,11 @@ module bm_tree_engine_checker
       aw_fire |-> !write_open_q[tree_mem_aw_o.index])
   else $error("node write index %0d reused while outstanding", tree_mem_aw_o.index);
 
+  a_write_index_pool :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tree_mem_aw_valid_o |-> tree_mem_aw_o.index < ENG_INDEX_W'(WRITE_IDS))
+  else $error("node write index %0d outside the write pool", tree_mem_aw_o.index);
+
   a_read_beat_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mem_tree_r_valid_i |-> read_open_q[mem_tree_r_i.index])
@@ -144,12 +158,10 @@ module bm_tree_engine_checker
       mem_tree_b_valid_i |-> write_open_q[mem_tree_b_i.index])
   else $error("node write response with no write outstanding");
 
-  // Memory beats, streamed line beats and probed words share one store write port
-  a_store_port :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {mem_tree_r_valid_i, cache_tree_line_valid_i, probe_write}
-  ))
-  else $error("two writes of the node store in one cycle");
+  // Streamed rows wait beside memory beats, and the wait never overflows
+  a_stream_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cache_tree_line_valid_i |-> stream_room)
+  else $error("streamed row with no room to wait");
 
   // Node requests to the cache: held until taken, tree class only, one answer each
   localparam int unsigned COUNT_W = $clog2(NODE_REQS + 2);
@@ -193,7 +205,8 @@ module bm_tree_engine_checker
   a_node_req_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tree_cache_req_valid_o |-> tree_cache_req_o.cls == META_CLASS_TREE
-      && tree_cache_req_o.op inside {META_OP_PROBE, META_OP_INSERT, META_OP_PATCH})
+      && tree_cache_req_o.op inside {META_OP_PROBE, META_OP_PIN_PROBE, META_OP_INSERT,
+      META_OP_PATCH, META_OP_UNPIN})
   else $error("node request with class %0d op %0d", tree_cache_req_o.cls, tree_cache_req_o.op);
 
   a_node_answer_expected :
@@ -234,21 +247,140 @@ module bm_tree_engine_checker
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       node_open_q + COUNT_W'(tree_cache_req_valid_o) == COUNT_W'(NODE_REQS));
 
-  // An update walk runs alone, in slot 0
-  a_update_alone :
+  // Answers in request order: the op and slot of every open request
+  localparam int unsigned SHADOW = 32;
+  localparam int unsigned SHADOW_W = $clog2(SHADOW);
+
+  meta_op_e shadow_op_q[SHADOW];
+  logic [WALK_SLOT_W-1:0] shadow_slot_q[SHADOW];
+  logic [SHADOW_W-1:0] shadow_head_q;
+  logic [SHADOW_W-1:0] shadow_tail_q;
+  meta_op_e answer_op;
+  logic [WALK_SLOT_W-1:0] answer_slot;
+  logic [WALK_SLOTS-1:0] pin_q;
+
+  assign answer_op   = shadow_op_q[shadow_head_q];
+  assign answer_slot = shadow_slot_q[shadow_head_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_head_q <= '0;
+      shadow_tail_q <= '0;
+      pin_q <= '0;
+    end else begin
+      if (node_fire) shadow_tail_q <= shadow_tail_q + 1'b1;
+      if (cache_tree_rsp_valid_i) begin
+        shadow_head_q <= shadow_head_q + 1'b1;
+        if (answer_op == META_OP_PIN_PROBE && !cache_tree_rsp_i.miss) pin_q[answer_slot] <= 1'b1;
+        if (answer_op == META_OP_PATCH || answer_op == META_OP_UNPIN) pin_q[answer_slot] <= 1'b0;
+      end
+      if (ctrl_flush_i) pin_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (node_fire) begin
+      shadow_op_q[shadow_tail_q]   <= tree_cache_req_o.op;
+      shadow_slot_q[shadow_tail_q] <= WALK_SLOT_W'(tree_cache_req_o.tag);
+    end
+  end
+
+  // A slot holds at most one pin, and a patch always finds its pin
+  a_one_pin :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      |slot_update |-> slot_update == 1 && slot_idle[WALK_SLOTS-1:1] == '1)
-  else $error("update walk beside another walk");
+      cache_tree_rsp_valid_i && answer_op == META_OP_PIN_PROBE && !cache_tree_rsp_i.miss
+      |-> !pin_q[answer_slot])
+  else $error("slot %0d pinned a second way", answer_slot);
+
+  a_patch_hits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cache_tree_rsp_valid_i && answer_op == META_OP_PATCH |-> !cache_tree_rsp_i.miss)
+  else $error("patch of slot %0d answered with miss", answer_slot);
+
+  a_patch_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      node_fire && tree_cache_req_o.op == META_OP_PATCH
+      |-> pin_q[WALK_SLOT_W'(tree_cache_req_o.tag)])
+  else $error("patch sent by a slot without a pin");
+
+  // Claims: a node is claimed by at most one slot
+  function automatic logic claims_meet(line_addr_t page_a, tree_level_t low_a, tree_level_t high_a,
+                                       line_addr_t page_b, tree_level_t low_b, tree_level_t high_b);
+    for (int k = 1; k < TREE_DEPTH_MAX; k++) begin
+      if (k >= low_a && k <= high_a && k >= low_b && k <= high_b
+          && (page_a >> (3 * k)) == (page_b >> (3 * k))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  logic claims_overlap;
+
+  always_comb begin
+    claims_overlap = 1'b0;
+    for (int a = 0; a < WALK_SLOTS; a++) begin
+      for (int b = a + 1; b < WALK_SLOTS; b++) begin
+        if (claim_valid[a] && claim_valid[b] && claims_meet(
+                claim_page[a],
+                claim_low[a],
+                claim_high[a],
+                claim_page[b],
+                claim_low[b],
+                claim_high[b]
+            )) begin
+          claims_overlap = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_claims_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !claims_overlap)
+  else $error("one node claimed by two slots");
+
+  // A node read is issued only for a node its own slot claims, never for one of another slot
+  logic [  WALK_SLOTS-1:0] read_claimed;
+  logic [ WALK_SLOT_W-1:0] read_slot;
+  logic [WALK_LEVEL_W-1:0] read_level;
+
+  assign read_slot  = read_define_index[$bits(node_index_t)-1-:WALK_SLOT_W];
+  assign read_level = read_define_index[WALK_LEVEL_W-1:0];
+
+  always_comb begin
+    for (int t = 0; t < WALK_SLOTS; t++) begin
+      read_claimed[t] = claim_valid[t] && tree_level_t'(read_level) >= claim_low[t]
+          && tree_level_t'(read_level) <= claim_high[t]
+          && read_define_line == level_base(cfg_i.ctr_base_line, cfg_i.tree_base_line, read_level) +
+          (claim_page[t] >> (3 * read_level));
+    end
+  end
+
+  a_read_not_claimed_elsewhere :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort)
+      read_define && read_level != '0 |-> (read_claimed & ~(WALK_SLOTS'(1) << read_slot)) == '0)
+  else $error("node read of line %h claimed by another slot", read_define_line);
+
+  a_read_claimed_here :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort)
+      read_define && read_level != '0 |-> read_claimed[read_slot])
+  else $error("node read of line %h without a claim", read_define_line);
+
+  c_walks_side_by_side :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $countones(slot_update) >= 2);
+
+  c_claims_two :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $countones(claim_valid) >= 2);
 
   a_start_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(tree_cache_verify_ready_o && tree_cache_update_ready_o))
   else $error("verify and update walk started in one cycle");
 
-  a_update_start_idle :
+  a_drop_with_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tree_cache_update_ready_o |-> slot_idle == '1)
-  else $error("update walk started while a walk runs");
+      tree_cache_update_drop_o |-> tree_cache_update_done_o)
+  else $error("update drop without its done pulse");
 
   a_verify_ready_when_asked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -313,6 +445,6 @@ module bm_tree_engine_checker
   cover property (@(posedge clk_i) disable iff (!rst_ni) |slot_update);
 
   logic unused_rsp;
-  assign unused_rsp = ^mac_tree_gen_rsp_i ^ tree_cache_update_done_o ^ (^cache_tree_rsp_i);
+  assign unused_rsp = ^mac_tree_gen_rsp_i ^ (^tree_cache_update_entry_o) ^ (^cache_tree_rsp_i);
 
 endmodule

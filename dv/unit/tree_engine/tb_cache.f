@@ -11,8 +11,11 @@ rtl/bm_meta_lookup.sv
 rtl/bm_meta_mshr.sv
 rtl/bm_meta_evict.sv
 rtl/bm_meta_replay.sv
+rtl/bm_meta_intake.sv
+rtl/bm_meta_decide.sv
 rtl/bm_meta_cache.sv
 rtl/bm_tree_buffers.sv
+rtl/bm_tree_launch.sv
 rtl/bm_tree_walk.sv
 rtl/bm_tree_engine.sv
 rtl/bm_aes_sbox.sv

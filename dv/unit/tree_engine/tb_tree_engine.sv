@@ -113,7 +113,10 @@ module tb_tree_engine #(
   logic cache_tree_fill_ready;
   logic cache_tree_update_valid;
   line_addr_t cache_tree_update_line;
-  logic cache_tree_update_urgent;
+  logic [TREE_LEVEL_W-1:0] cache_tree_update_level;
+  logic [EVICT_ENTRY_W-1:0] cache_tree_update_entry;
+  logic [EVICT_ENTRY_W-1:0] tree_cache_update_entry;
+  logic cache_tree_evict_free;
   logic tree_cache_update_ready;
   logic cache_tree_line_valid;
   logic [AXI_DATA_W-1:0] cache_tree_line_data;
@@ -129,95 +132,101 @@ module tb_tree_engine #(
   bm_meta_cache #(
       .CACHE_KB(CACHE_KB)
   ) u_cache (
-      .clk_i                     (clk),
-      .rst_ni                    (rst_n),
-      .cli_cache_req_valid_i     (req_valid),
-      .cli_cache_req_i           (req),
-      .cache_cli_req_ready_o     (req_ready),
-      .cache_cli_rsp_valid_o     (rsp_valid),
-      .cache_cli_rsp_o           (rsp),
-      .cache_mem_ar_valid_o      (cache_ar_valid),
-      .cache_mem_ar_o            (cache_ar),
-      .mem_cache_ar_ready_i      (cache_ar_ready),
-      .mem_cache_r_valid_i       (cache_r_valid),
-      .mem_cache_r_i             (cache_r),
-      .cache_mem_aw_valid_o      (cache_aw_valid),
-      .cache_mem_aw_o            (cache_aw),
-      .mem_cache_aw_ready_i      (cache_aw_ready),
-      .cache_mem_w_valid_o       (cache_w_valid),
-      .cache_mem_w_o             (cache_w),
-      .mem_cache_w_ready_i       (cache_w_ready),
-      .mem_cache_b_valid_i       (cache_b_valid),
-      .mem_cache_b_i             (cache_b),
-      .ctrl_flush_i              (flush),
-      .ctrl_fail_i               (cfg.fail),
-      .cache_ctrl_idle_o         (cache_idle),
-      .cache_ctrl_fault_valid_o  (cache_fault_valid),
-      .cache_ctrl_fault_o        (cache_fault),
-      .cache_tree_verify_valid_o (cache_tree_verify_valid),
-      .cache_tree_verify_line_o  (cache_tree_verify_line),
-      .cache_tree_verify_mshr_o  (cache_tree_verify_mshr),
-      .tree_cache_verify_ready_i (tree_cache_verify_ready),
-      .tree_cache_fill_valid_i   (tree_cache_fill_valid),
-      .tree_cache_fill_i         (tree_cache_fill),
-      .cache_tree_fill_ready_o   (cache_tree_fill_ready),
-      .cache_tree_update_valid_o (cache_tree_update_valid),
-      .cache_tree_update_line_o  (cache_tree_update_line),
-      .cache_tree_update_urgent_o(cache_tree_update_urgent),
-      .tree_cache_update_ready_i (tree_cache_update_ready),
-      .cache_tree_line_valid_o   (cache_tree_line_valid),
-      .cache_tree_line_data_o    (cache_tree_line_data),
-      .tree_cache_update_done_i  (tree_cache_update_done),
-      .tree_cache_update_drop_i  (tree_cache_update_drop)
+      .clk_i                    (clk),
+      .rst_ni                   (rst_n),
+      .cli_cache_req_valid_i    (req_valid),
+      .cli_cache_req_i          (req),
+      .cache_cli_req_ready_o    (req_ready),
+      .cache_cli_rsp_valid_o    (rsp_valid),
+      .cache_cli_rsp_o          (rsp),
+      .cache_mem_ar_valid_o     (cache_ar_valid),
+      .cache_mem_ar_o           (cache_ar),
+      .mem_cache_ar_ready_i     (cache_ar_ready),
+      .mem_cache_r_valid_i      (cache_r_valid),
+      .mem_cache_r_i            (cache_r),
+      .cache_mem_aw_valid_o     (cache_aw_valid),
+      .cache_mem_aw_o           (cache_aw),
+      .mem_cache_aw_ready_i     (cache_aw_ready),
+      .cache_mem_w_valid_o      (cache_w_valid),
+      .cache_mem_w_o            (cache_w),
+      .mem_cache_w_ready_i      (cache_w_ready),
+      .mem_cache_b_valid_i      (cache_b_valid),
+      .mem_cache_b_i            (cache_b),
+      .ctrl_flush_i             (flush),
+      .ctrl_fail_i              (cfg.fail),
+      .cache_ctrl_idle_o        (cache_idle),
+      .cache_ctrl_fault_valid_o (cache_fault_valid),
+      .cache_ctrl_fault_o       (cache_fault),
+      .cache_tree_verify_valid_o(cache_tree_verify_valid),
+      .cache_tree_verify_line_o (cache_tree_verify_line),
+      .cache_tree_verify_mshr_o (cache_tree_verify_mshr),
+      .tree_cache_verify_ready_i(tree_cache_verify_ready),
+      .tree_cache_fill_valid_i  (tree_cache_fill_valid),
+      .tree_cache_fill_i        (tree_cache_fill),
+      .cache_tree_fill_ready_o  (cache_tree_fill_ready),
+      .cache_tree_update_valid_o(cache_tree_update_valid),
+      .cache_tree_update_line_o (cache_tree_update_line),
+      .cache_tree_update_level_o(cache_tree_update_level),
+      .cache_tree_update_entry_o(cache_tree_update_entry),
+      .tree_cache_update_ready_i(tree_cache_update_ready),
+      .cache_tree_line_valid_o  (cache_tree_line_valid),
+      .cache_tree_line_data_o   (cache_tree_line_data),
+      .tree_cache_update_done_i (tree_cache_update_done),
+      .tree_cache_update_drop_i (tree_cache_update_drop),
+      .tree_cache_update_entry_i(tree_cache_update_entry),
+      .cache_tree_evict_free_o  (cache_tree_evict_free)
   );
 
   bm_tree_engine u_tree (
-      .clk_i                     (clk),
-      .rst_ni                    (rst_n),
-      .cfg_i                     (cfg),
-      .ctrl_flush_i              (flush),
-      .ctrl_zeroize_i            (zeroize),
-      .tree_ctrl_busy_o          (tree_busy),
-      .tree_ctrl_fault_valid_o   (tree_fault_valid),
-      .tree_ctrl_fault_o         (tree_fault),
-      .tree_mac_gen_valid_o      (tree_mac_gen_valid),
-      .tree_mac_gen_beat_o       (tree_mac_gen_beat),
-      .mac_tree_gen_ready_i      (mac_tree_gen_ready),
-      .mac_tree_gen_valid_i      (mac_tree_gen_valid),
-      .mac_tree_gen_rsp_i        (mac_tree_gen_rsp),
-      .tree_mem_ar_valid_o       (tree_ar_valid),
-      .tree_mem_ar_o             (tree_ar),
-      .mem_tree_ar_ready_i       (tree_ar_ready),
-      .mem_tree_r_valid_i        (tree_r_valid),
-      .mem_tree_r_i              (tree_r),
-      .tree_mem_aw_valid_o       (tree_aw_valid),
-      .tree_mem_aw_o             (tree_aw),
-      .mem_tree_aw_ready_i       (tree_aw_ready),
-      .tree_mem_w_valid_o        (tree_w_valid),
-      .tree_mem_w_o              (tree_w),
-      .mem_tree_w_ready_i        (tree_w_ready),
-      .mem_tree_b_valid_i        (tree_b_valid),
-      .mem_tree_b_i              (tree_b),
-      .cache_tree_verify_valid_i (cache_tree_verify_valid),
-      .cache_tree_verify_line_i  (cache_tree_verify_line),
-      .cache_tree_verify_mshr_i  (cache_tree_verify_mshr),
-      .tree_cache_verify_ready_o (tree_cache_verify_ready),
-      .tree_cache_fill_valid_o   (tree_cache_fill_valid),
-      .tree_cache_fill_o         (tree_cache_fill),
-      .cache_tree_fill_ready_i   (cache_tree_fill_ready),
-      .cache_tree_update_valid_i (cache_tree_update_valid),
-      .cache_tree_update_line_i  (cache_tree_update_line),
-      .cache_tree_update_urgent_i(cache_tree_update_urgent),
-      .tree_cache_update_ready_o (tree_cache_update_ready),
-      .cache_tree_line_valid_i   (cache_tree_line_valid),
-      .cache_tree_line_data_i    (cache_tree_line_data),
-      .tree_cache_update_done_o  (tree_cache_update_done),
-      .tree_cache_update_drop_o  (tree_cache_update_drop),
-      .tree_cache_req_valid_o    (node_req_valid),
-      .tree_cache_req_o          (node_req),
-      .cache_tree_req_ready_i    (node_req_ready),
-      .cache_tree_rsp_valid_i    (node_rsp_valid),
-      .cache_tree_rsp_i          (node_rsp)
+      .clk_i                    (clk),
+      .rst_ni                   (rst_n),
+      .cfg_i                    (cfg),
+      .ctrl_flush_i             (flush),
+      .ctrl_zeroize_i           (zeroize),
+      .tree_ctrl_busy_o         (tree_busy),
+      .tree_ctrl_fault_valid_o  (tree_fault_valid),
+      .tree_ctrl_fault_o        (tree_fault),
+      .tree_mac_gen_valid_o     (tree_mac_gen_valid),
+      .tree_mac_gen_beat_o      (tree_mac_gen_beat),
+      .mac_tree_gen_ready_i     (mac_tree_gen_ready),
+      .mac_tree_gen_valid_i     (mac_tree_gen_valid),
+      .mac_tree_gen_rsp_i       (mac_tree_gen_rsp),
+      .tree_mem_ar_valid_o      (tree_ar_valid),
+      .tree_mem_ar_o            (tree_ar),
+      .mem_tree_ar_ready_i      (tree_ar_ready),
+      .mem_tree_r_valid_i       (tree_r_valid),
+      .mem_tree_r_i             (tree_r),
+      .tree_mem_aw_valid_o      (tree_aw_valid),
+      .tree_mem_aw_o            (tree_aw),
+      .mem_tree_aw_ready_i      (tree_aw_ready),
+      .tree_mem_w_valid_o       (tree_w_valid),
+      .tree_mem_w_o             (tree_w),
+      .mem_tree_w_ready_i       (tree_w_ready),
+      .mem_tree_b_valid_i       (tree_b_valid),
+      .mem_tree_b_i             (tree_b),
+      .cache_tree_verify_valid_i(cache_tree_verify_valid),
+      .cache_tree_verify_line_i (cache_tree_verify_line),
+      .cache_tree_verify_mshr_i (cache_tree_verify_mshr),
+      .tree_cache_verify_ready_o(tree_cache_verify_ready),
+      .tree_cache_fill_valid_o  (tree_cache_fill_valid),
+      .tree_cache_fill_o        (tree_cache_fill),
+      .cache_tree_fill_ready_i  (cache_tree_fill_ready),
+      .cache_tree_update_valid_i(cache_tree_update_valid),
+      .cache_tree_update_line_i (cache_tree_update_line),
+      .cache_tree_update_level_i(cache_tree_update_level),
+      .cache_tree_update_entry_i(cache_tree_update_entry),
+      .tree_cache_update_ready_o(tree_cache_update_ready),
+      .cache_tree_line_valid_i  (cache_tree_line_valid),
+      .cache_tree_line_data_i   (cache_tree_line_data),
+      .tree_cache_update_done_o (tree_cache_update_done),
+      .tree_cache_update_drop_o (tree_cache_update_drop),
+      .tree_cache_update_entry_o(tree_cache_update_entry),
+      .cache_tree_evict_free_i  (cache_tree_evict_free),
+      .tree_cache_req_valid_o   (node_req_valid),
+      .tree_cache_req_o         (node_req),
+      .cache_tree_req_ready_i   (node_req_ready),
+      .cache_tree_rsp_valid_i   (node_rsp_valid),
+      .cache_tree_rsp_i         (node_rsp)
   );
 
   logic mac_chk_mask_ready;
@@ -274,7 +283,7 @@ module tb_tree_engine #(
   int unsigned group_errors;
   int unsigned verify_walks;
   int unsigned update_walks;
-  int unsigned urgent_updates;
+  int unsigned node_updates;
   int unsigned concurrent_cycles;
   int unsigned node_hits;
   int unsigned most_walks;
@@ -347,8 +356,8 @@ module tb_tree_engine #(
       end
       verify_walks += int'(cache_tree_verify_valid && tree_cache_verify_ready);
       update_walks += int'(cache_tree_update_valid && tree_cache_update_ready);
-      urgent_updates += int'(cache_tree_update_valid && tree_cache_update_ready
-                             && cache_tree_update_urgent);
+      node_updates += int'(cache_tree_update_valid && tree_cache_update_ready
+                           && cache_tree_update_level != '0);
       concurrent_cycles += int'($countones(~u_tree.slot_idle) > 2);
       node_hits += int'(node_rsp_valid && !node_rsp.miss);
       if ($countones(~u_tree.slot_idle) > most_walks) most_walks = $countones(~u_tree.slot_idle);
@@ -483,12 +492,43 @@ module tb_tree_engine #(
     return count;
   endfunction
 
-  // Every counter block that was written has left the chip, so memory and root must match the
-  // tree built from them
+  // The cache under test holds no dirty line once every set has been swept often enough for
+  // dirty nodes to climb to the root, one level a pass
+  function automatic bit cache_dirty();
+    return |(u_cache.u_lookup.dirty_q & u_cache.u_lookup.valid_q);
+  endfunction
+
+  task automatic drain_tree(string what);
+    for (int unsigned pass = 0; pass <= map.depth && cache_dirty(); pass++) begin
+      for (int unsigned set = 0; set < SETS; set++) begin
+        sweep_set(map.ctr_base + line_addr_t'(set));
+      end
+    end
+    if (cache_dirty()) memory.fail($sformatf("%s: dirty lines left after draining", what));
+  endtask
+
+  // Newest version of a node: the node model's copy if it holds one, else memory
+  function automatic line_data_t newest(int unsigned level, longint unsigned node,
+                                        output bit dirty);
+    line_addr_t line;
+    line  = map.node_line(level, node);
+    dirty = 0;
+    if (NODE_MODEL && level != 0 && nodes.lines.exists(line)) begin
+      dirty = nodes.dirty.exists(line);
+      return nodes.lines[line];
+    end
+    return memory.store.get(line);
+  endfunction
+
+  // Every written counter block has left the chip. Its memory copy must hold the written
+  // contents, and the newest version of every counter block and node below a written entry must
+  // match the entry that the newest version of its parent (or the root) holds for it. A dirty
+  // node of the node model is newer than its parent's entry, so only its contents count.
   task automatic check_tree(string what);
     line_data_t levels[TREE_DEPTH_MAX][longint unsigned];
     tag_t root[TREE_ARITY];
     int unsigned compared;
+    drain_tree(what);
     reference.blocks.delete();
     foreach (written[line]) begin
       line_data_t data;
@@ -498,28 +538,54 @@ module tb_tree_engine #(
     reference.build(levels, root);
     compared = 0;
     for (int unsigned k = 0; k < map.depth; k++) begin
-      line_data_t nodes[longint unsigned];
-      nodes = levels[k];
-      foreach (nodes[node]) begin
-        compared++;
-        if (memory.store.get(map.node_line(k, node)) != nodes[node]) begin
+      line_data_t level_nodes[longint unsigned];
+      level_nodes = levels[k];
+      foreach (level_nodes[node]) begin
+        line_data_t data;
+        line_data_t parent;
+        bit dirty;
+        bit parent_dirty;
+        tag_t held;
+        tag_t expected;
+        int unsigned slot;
+        data = newest(k, node, dirty);
+        if (k == 0 && data != level_nodes[node]) begin
           memory.fail($sformatf(
-                      "%s: level %0d node %0d in memory is %h, expected %h",
+                      "%s: counter block %0d in memory is %h, expected %h",
+                      what,
+                      node,
+                      data,
+                      level_nodes[node]
+                      ));
+        end
+        if (dirty) continue;
+        compared++;
+        slot = int'(node & 7);
+        if (k + 1 == map.depth) begin
+          held = u_tree.root_q[slot];
+        end else begin
+          parent = newest(k + 1, node >> 3, parent_dirty);
+          held   = parent[slot/2][64*(slot%2)+:64];
+        end
+        expected = entry_of(reference.tag_of(k, node, data));
+        if (held != expected) begin
+          memory.fail($sformatf(
+                      "%s: level %0d node %0d has entry %h in its parent, expected %h",
                       what,
                       k,
                       node,
-                      memory.store.get(
-                          map.node_line(k, node)
-                      ),
-                      nodes[node]
+                      held,
+                      expected
                       ));
         end
       end
     end
-    for (int e = 0; e < TREE_ARITY; e++) begin
-      if (u_tree.root_q[e] != root[e]) begin
-        memory.fail($sformatf(
-                    "%s: root entry %0d is %h, expected %h", what, e, u_tree.root_q[e], root[e]));
+    if (!NODE_MODEL) begin
+      for (int e = 0; e < TREE_ARITY; e++) begin
+        if (u_tree.root_q[e] != root[e]) begin
+          memory.fail($sformatf(
+                      "%s: root entry %0d is %h, expected %h", what, e, u_tree.root_q[e], root[e]));
+        end
       end
     end
     if (compared == 0) memory.fail($sformatf("%s: nothing to compare", what));
@@ -586,7 +652,8 @@ module tb_tree_engine #(
     end
     report($sformatf("%s: verify walks from a zero root", name));
 
-    // A dirty counter block leaves through an update walk that writes every ancestor
+    // A dirty counter block leaves through an update walk that writes every ancestor, since none
+    // is on chip yet
     write_line(0, line);
     wait_for_idle(name);
     sweep_set(line);
@@ -598,24 +665,9 @@ module tb_tree_engine #(
     wait_for_idle(name);
     report($sformatf("%s: verify walk of a written block", name));
 
-    // Its sibling has a zero entry in a written node and reads as zero
-    read_line(2, map.ctr_line(sibling), EXPECT_DATA);
-    wait_for_idle(name);
-    report($sformatf("%s: zero entry in a written node", name));
-
-    // A second update walk changes one entry of nodes that already hold another
-    write_line(2, map.ctr_line(sibling));
-    wait_for_idle(name);
-    sweep_set(map.ctr_line(sibling));
-    sweep_set(line);
-    check_tree(name);
-    read_line(0, line, EXPECT_DATA);
-    read_line(1, map.ctr_line(sibling), EXPECT_DATA);
-    wait_for_idle(name);
-    report($sformatf("%s: update walk into written nodes", name));
-
     // A modified node at any level fails the walk with that level, and nothing is installed. The
-    // levels up to the modified one are dropped from the chip, so that the walk reads them.
+    // levels up to the modified one are dropped from the chip, so that the walk reads them. No
+    // node is dirty yet, so the node model can drop every level.
     for (int unsigned k = 0; k < map.depth; k++) begin
       sweep_set(line);
       drop_levels(page, k);
@@ -646,6 +698,22 @@ module tb_tree_engine #(
       wait_for_idle(name);
     end
     report($sformatf("%s: read error on a walk fetch", name));
+
+    // Its sibling has a zero entry in a written node and reads as zero
+    read_line(2, map.ctr_line(sibling), EXPECT_DATA);
+    wait_for_idle(name);
+    report($sformatf("%s: zero entry in a written node", name));
+
+    // A second update walk finds the level-1 node on chip and patches it
+    write_line(2, map.ctr_line(sibling));
+    wait_for_idle(name);
+    sweep_set(map.ctr_line(sibling));
+    sweep_set(line);
+    check_tree(name);
+    read_line(0, line, EXPECT_DATA);
+    read_line(1, map.ctr_line(sibling), EXPECT_DATA);
+    wait_for_idle(name);
+    report($sformatf("%s: update walk into written nodes", name));
 
     // Random reads and writes from four clients on their own pages, then a drain
     begin
@@ -717,7 +785,7 @@ module tb_tree_engine #(
   endtask
 
   // Nodes on chip: verify walks stop at the lowest ancestor on chip and insert what they verified,
-  // and update walks copy the levels on chip, write every level and patch the copies
+  // and update walks rebuild only the levels below it and patch it
   task automatic run_node_cache(int unsigned region_log2, logic [AXI_ADDR_W-1:0] meta_base);
     string name;
     longint unsigned page;
@@ -836,73 +904,75 @@ module tb_tree_engine #(
     end
     report($sformatf("%s: node on chip trusted until it leaves", name));
 
-    // An update walk copies the levels on chip, reads the rest, writes every level and patches
-    // the copies
-    begin
-      bit on_chip[TREE_DEPTH_MAX];
-      int unsigned kept;
+    // An update walk reads and rebuilds the levels below the lowest ancestor on chip, writes them,
+    // patches that ancestor and puts the rebuilt levels on chip. With level 1 on chip it costs one
+    // patch and no node read or write.
+    for (int unsigned round = 0; round < 2; round++) begin
+      int unsigned anchor;
+      int unsigned node_writes;
+      // The patched anchor stays dirty in the node model, so the deeper anchor goes first
+      anchor = (round == 0) ? $urandom_range(map.depth, 2) : 1;
       sweep_set(line);
-      drop_levels(page, map.depth);
-      read_line(0, line, EXPECT_DATA);
-      wait_for_idle(name);
       write_line(1, line);
       wait_for_idle(name);
-      // Level 1 is on chip when the walk starts, but leaves before its last word is probed
-      kept = 0;
-      for (int unsigned k = 1; k < map.depth; k++) begin
-        on_chip[k] = (k == 3) ? 1'b1 : ((k < 3) ? 1'b0 : chance(50));
-        if (!on_chip[k] && k != 1) nodes.evict(path[k]);
-        kept += int'(on_chip[k]);
+      for (int unsigned k = 1; k < anchor; k++) nodes.evict(path[k]);
+      if (anchor < map.depth && !nodes.holds(path[anchor])) begin
+        memory.fail($sformatf("%s: level %0d not on chip before the update walk", name, anchor));
       end
-      nodes.drop_at_word[path[1]] = BEAT_W'($urandom_range(BEATS_PER_LINE - 1, 1));
-      reads_from = tree_port.read_lines.size();
-      writes_from = tree_port.write_lines.size();
+      reads_from   = tree_port.read_lines.size();
+      writes_from  = tree_port.write_lines.size();
       patches_from = nodes.patched_lines.size();
       sweep_set(line);
+      node_writes = 0;
       for (int unsigned k = 1; k < map.depth; k++) begin
-        if (count_lines(tree_port.write_lines, writes_from, path[k]) != 1) begin
-          memory.fail($sformatf("%s: level %0d not written once", name, k));
-        end
-        if (count_lines(tree_port.read_lines, reads_from, path[k]) != int'(!on_chip[k])) begin
+        int unsigned expected;
+        expected = int'(k < anchor);
+        node_writes += count_lines(tree_port.write_lines, writes_from, path[k]);
+        if (count_lines(
+                tree_port.write_lines, writes_from, path[k]
+            ) != expected || count_lines(
+                tree_port.read_lines, reads_from, path[k]
+            ) != expected) begin
           memory.fail($sformatf(
-                      "%s: level %0d on chip %0d read %0d times",
+                      "%s: level %0d below an anchor at %0d read %0d and written %0d times",
                       name,
                       k,
-                      on_chip[k],
+                      anchor,
                       count_lines(
                           tree_port.read_lines, reads_from, path[k]
-                      )
-                      ));
-        end
-        if (count_lines(nodes.patched_lines, patches_from, path[k]) != int'(on_chip[k])) begin
-          memory.fail($sformatf(
-                      "%s: level %0d on chip %0d patched %0d times",
-                      name,
-                      k,
-                      on_chip[k],
+                      ),
                       count_lines(
-                          nodes.patched_lines, patches_from, path[k]
+                          tree_port.write_lines, writes_from, path[k]
                       )
                       ));
         end
-        if (!nodes.holds(path[k])) begin
-          memory.fail($sformatf("%s: level %0d not on chip after the update walk", name, k));
+        if (k < anchor && !nodes.holds(path[k])) begin
+          memory.fail($sformatf("%s: rebuilt level %0d not on chip", name, k));
         end
       end
-      if (nodes.patched_lines.size() - patches_from != kept) begin
+      if (nodes.patched_lines.size() - patches_from != int'(anchor < map.depth)
+          || (anchor < map.depth && count_lines(
+              nodes.patched_lines, patches_from, path[anchor]
+          ) != 1)) begin
         memory.fail($sformatf(
-                    "%s: %0d patches for %0d levels on chip",
+                    "%s: %0d patches with the anchor at level %0d",
                     name,
                     nodes.patched_lines.size() - patches_from,
-                    kept
+                    anchor
                     ));
+      end
+      if (anchor < map.depth && !nodes.dirty.exists(path[anchor])) begin
+        memory.fail($sformatf("%s: patched level %0d is not dirty", name, anchor));
+      end
+      if (anchor == 1 && node_writes != 0) begin
+        memory.fail($sformatf("%s: %0d node writes with level 1 on chip", name, node_writes));
       end
       nodes.check_clean(name);
       check_tree(name);
       read_line(2, line, EXPECT_DATA);
       wait_for_idle(name);
     end
-    report($sformatf("%s: update walk with levels on chip", name));
+    report($sformatf("%s: update walks stop at the lowest ancestor on chip", name));
 
     // Random traffic while nodes leave the chip at random, probes miss on any word and inserts
     // are refused. Each client keeps to its own pages, because the cache orders requests only
@@ -1047,7 +1117,7 @@ module tb_tree_engine #(
     begin
       int unsigned waited;
       waited = 0;
-      while (!(tree_aw_valid && u_tree.slot_update[0]) && waited < WAIT_LIMIT) begin
+      while (!(tree_aw_valid && |u_tree.slot_update) && waited < WAIT_LIMIT) begin
         @(negedge clk);
         waited++;
       end
@@ -1099,7 +1169,7 @@ module tb_tree_engine #(
     group_errors = 0;
     verify_walks = 0;
     update_walks = 0;
-    urgent_updates = 0;
+    node_updates = 0;
     concurrent_cycles = 0;
     node_hits = 0;
     most_walks = 0;
@@ -1116,23 +1186,21 @@ module tb_tree_engine #(
     end
     run_update_faults();
 
-    if (verify_walks == 0 || update_walks == 0 || urgent_updates == 0
+    if (verify_walks == 0 || update_walks == 0 || (!NODE_MODEL && node_updates == 0)
         || concurrent_cycles == 0 || most_walks < WALKS || node_hits == 0 || (NODE_MODEL && (nodes.probe_hits == 0
         || nodes.patch_hits == 0 || nodes.inserts == 0 || nodes.insert_drops == 0
-        || nodes.fallbacks == 0))) begin
+        || nodes.pins == 0))) begin
       memory.fail("a stimulus case was never reached");
     end
     report("stimulus coverage");
 
-    $display("verify walks %0d, update walks %0d (%0d urgent), node reads %0d, node writes %0d",
-             verify_walks, update_walks, urgent_updates, tree_port.reads_done,
-             tree_port.writes_done);
+    $display("verify walks %0d, update walks %0d (%0d of nodes), node reads %0d, node writes %0d",
+             verify_walks, update_walks, node_updates, tree_port.reads_done, tree_port.writes_done);
     $display("cycles with more than two walks running: %0d, most walks at once: %0d",
              concurrent_cycles, most_walks);
-    $display(
-        "node probes %0d (%0d hits), inserts %0d (%0d refused), patches %0d (%0d hits), %0d %s",
-        nodes.probes, nodes.probe_hits, nodes.inserts, nodes.insert_drops, nodes.patches,
-        nodes.patch_hits, nodes.fallbacks, "probes missed after a hit on the word before");
+    $display("node probes %0d (%0d hits), inserts %0d (%0d refused), pins %0d, unpins %0d, %s %0d",
+             nodes.probes, nodes.probe_hits, nodes.inserts, nodes.insert_drops, nodes.pins,
+             nodes.unpins, "patches", nodes.patches);
     if (failed_groups == 0) begin
       $display("PASS tb_tree_engine");
     end else begin

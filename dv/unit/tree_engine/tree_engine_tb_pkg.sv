@@ -328,6 +328,11 @@ package tree_engine_tb_pkg;
     engine_port port;
     line_data_t lines[line_addr_t];
     bit owned[line_addr_t];
+    bit dirty[line_addr_t];
+    bit pinned[int unsigned];
+    line_addr_t pin_line[int unsigned];
+    int unsigned pins;
+    int unsigned unpins;
     logic [BEAT_W-1:0] drop_at_word[line_addr_t];
     bit insert_open;
     line_addr_t insert_line;
@@ -346,10 +351,6 @@ package tree_engine_tb_pkg;
     int unsigned insert_drops;
     int unsigned patches;
     int unsigned patch_hits;
-    int unsigned fallbacks;
-    bit last_probe_hit;
-    line_addr_t last_probe_line;
-    logic [BEAT_W-1:0] last_probe_word;
     line_addr_t inserted_lines[$];
     line_addr_t patched_lines[$];
 
@@ -372,6 +373,9 @@ package tree_engine_tb_pkg;
     function void forget();
       lines.delete();
       owned.delete();
+      dirty.delete();
+      pinned.delete();
+      pin_line.delete();
       drop_at_word.delete();
       answers.delete();
       insert_open = 0;
@@ -384,7 +388,21 @@ package tree_engine_tb_pkg;
       return answers.size() == 0;
     endfunction
 
+    // Only clean lines that no slot pins can leave, since a dirty node needs an update walk that
+    // this model cannot ask for
+    function bit pinned_line(line_addr_t line);
+      foreach (pinned[slot]) begin
+        if (pinned[slot] && pin_line[slot] == line) return 1;
+      end
+      return 0;
+    endfunction
+
+    function bit evictable(line_addr_t line);
+      return lines.exists(line) && !owned.exists(line) && !dirty.exists(line) && !pinned_line(line);
+    endfunction
+
     function void evict(line_addr_t line);
+      if (!evictable(line)) return;
       lines.delete(line);
       owned.delete(line);
     endfunction
@@ -395,7 +413,7 @@ package tree_engine_tb_pkg;
 
     function void drop_random();
       line_addr_t all[$];
-      foreach (lines[line]) all.push_back(line);
+      foreach (lines[line]) if (evictable(line)) all.push_back(line);
       if (all.size() != 0) evict(all[$urandom_range(all.size()-1, 0)]);
     endfunction
 
@@ -434,7 +452,9 @@ package tree_engine_tb_pkg;
       end
       if (chance(drop_percent)) drop_random();
       unique case (req.op)
-        META_OP_PROBE: begin
+        META_OP_PROBE, META_OP_PIN_PROBE: begin
+          int unsigned slot;
+          slot = int'(req.tag[1:0]);
           probes++;
           if (holds(line) && chance(probe_miss_percent)) evict(line);
           if (drop_at_word.exists(line) && drop_at_word[line] == req.word) begin
@@ -445,15 +465,27 @@ package tree_engine_tb_pkg;
             probe_hits++;
             data = lines[line];
             answer(req, 0, data[req.word]);
-          end else begin
-            if (last_probe_hit && last_probe_line == line && req.word == last_probe_word + 1'b1) begin
-              fallbacks++;
+            if (req.op == META_OP_PIN_PROBE) begin
+              if (pinned.exists(slot) && pinned[slot]) begin
+                memory.fail($sformatf(
+                            "slot %0d pinned %h while holding %h", slot, line, pin_line[slot]));
+              end
+              pins++;
+              pinned[slot]   = 1;
+              pin_line[slot] = line;
             end
+          end else begin
             answer(req, 1, '0);
           end
-          last_probe_hit  = holds(line);
-          last_probe_line = line;
-          last_probe_word = req.word;
+        end
+        META_OP_UNPIN: begin
+          int unsigned slot;
+          slot = int'(req.tag[1:0]);
+          unpins++;
+          if (!(pinned.exists(slot) && pinned[slot]))
+            memory.fail($sformatf("unpin of slot %0d without a pin", slot));
+          pinned[slot] = 0;
+          answer(req, 0, '0);
         end
         META_OP_INSERT: begin
           insert_open = (req.word != BEAT_W'(BEATS_PER_LINE - 1));
@@ -485,17 +517,27 @@ package tree_engine_tb_pkg;
             answer(req, 1, '0);
           end
         end
+        // A patch goes through the slot's pin, whatever line it names, and dirties the node
         META_OP_PATCH: begin
+          int unsigned slot;
+          slot = int'(req.tag[1:0]);
           patches++;
-          patched_lines.push_back(line);
-          if (holds(line)) begin
+          if (pinned.exists(slot) && pinned[slot]) begin
+            line_addr_t target;
+            target = pin_line[slot];
+            if (target != line)
+              memory.fail($sformatf("patch of %h through a pin of %h", line, target));
             patch_hits++;
-            data = lines[line];
+            patched_lines.push_back(target);
+            data = lines[target];
             if (req.wmask[0]) data[req.word][TAG_W-1:0] = req.wdata[TAG_W-1:0];
             if (req.wmask[1]) data[req.word][AXI_DATA_W-1:TAG_W] = req.wdata[AXI_DATA_W-1:TAG_W];
-            lines[line] = data;
+            lines[target] = data;
+            dirty[target] = 1;
+            pinned[slot]  = 0;
             answer(req, 0, '0);
           end else begin
+            memory.fail($sformatf("patch of %h by slot %0d without a pin", line, slot));
             answer(req, 1, '0);
           end
         end
@@ -517,15 +559,22 @@ package tree_engine_tb_pkg;
       end
     endfunction
 
-    // Nodes on chip are never dirty
+    // Clean nodes on chip match memory, and no insert or pin is left open
     function void check_clean(string what);
       foreach (lines[line]) begin
         line_data_t written;
         if (owned.exists(line)) begin
           memory.fail($sformatf("%s: node %h still owned by an insert", what, line));
-        end else if (!newest_write(port, line, written) || written != lines[line]) begin
-          memory.fail($sformatf("%s: node %h on chip differs from memory", what, line));
+        end else if (!dirty.exists(
+                line
+            ) && (!newest_write(
+                port, line, written
+            ) || written != lines[line])) begin
+          memory.fail($sformatf("%s: clean node %h on chip differs from memory", what, line));
         end
+      end
+      foreach (pinned[slot]) begin
+        if (pinned[slot]) memory.fail($sformatf("%s: slot %0d still holds a pin", what, slot));
       end
     endfunction
   endclass
