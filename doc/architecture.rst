@@ -262,22 +262,23 @@ pin. An unpin releases the pin unchanged and answers without ``miss``.
 
 The update request carries ``cache_tree_update_level_o`` (0 for a counter
 block, 1 to 7 for a node) and ``cache_tree_update_entry_o`` (the eviction
-entry) beside its line. The offer may change from one cycle to the next while
-it is not taken, because a higher entry can arrive. The four rows of the
-accepted line follow on ``cache_tree_line_valid_o``. The tree engine returns
-the entry on ``tree_cache_update_entry_i`` with each
-``tree_cache_update_done_i`` pulse, with ``tree_cache_update_drop_i``
-asserted beside it when the line is to be dropped.
-``cache_tree_evict_free_o`` pulses for one cycle, one cycle after an eviction
-entry frees, which tells walks waiting on an outstanding line to probe again.
-The outstanding bit is taken when the probe is decided, a few cycles before
-its answer, so a walk counts the pulses from the cycle its probe is accepted.
-Node writes of the tree engine use downstream write indices 0 to 7 only. For
-the top-level testbench, ``dv/top/bm_tb_meta_view.sv`` is bound into the cache
-as ``u_tb_meta_view`` with the functions ``get_line(line_addr, dirty, data)``
-(1 when the line is valid and complete on chip) and ``in_evict(line_addr)``,
-and ``dv/top/bm_tb_tree_view.sv`` is bound into the tree engine as
-``u_tb_tree_view`` with ``root_entry(k)``.
+entry) beside its line. It has no urgency flag any more, because the tree
+engine gives update requests precedence whenever a slot is free. The offer may
+change from one cycle to the next while it is not taken, because a higher
+entry can arrive. The four rows of the accepted line follow on
+``cache_tree_line_valid_o``. The tree engine returns the entry on
+``tree_cache_update_entry_i`` with each ``tree_cache_update_done_i`` pulse,
+with ``tree_cache_update_drop_i`` asserted beside it when the line is to be
+dropped. ``cache_tree_evict_free_o`` pulses for one cycle, one cycle after an
+eviction entry frees, which tells walks waiting on an outstanding line to
+probe again. The outstanding bit is taken when the probe is decided, a few
+cycles before its answer, so a walk counts the pulses from the cycle its probe
+is accepted. Node writes of the tree engine use downstream write indices 0 to
+7 only. For the top-level testbench, ``dv/top/bm_tb_meta_view.sv`` is bound
+into the cache as ``u_tb_meta_view`` with the functions ``get_line(line_addr,
+dirty, data)`` (1 when the line is valid and complete on chip) and
+``in_evict(line_addr)``, and ``dv/top/bm_tb_tree_view.sv`` is bound into the
+tree engine as ``u_tb_tree_view`` with ``root_entry(k)``.
 
 The counter manager prefetches ahead of sequential streams. A request whose
 MAC line follows the previous request's is a stream step, and each step

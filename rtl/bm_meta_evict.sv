@@ -67,7 +67,6 @@ module bm_meta_evict
     output line_addr_t                    cache_tree_update_line_o,
     output logic       [TREE_LEVEL_W-1:0] cache_tree_update_level_o,
     output logic       [     ENTRY_W-1:0] cache_tree_update_entry_o,
-    output logic                          cache_tree_update_urgent_o,
     input  logic                          tree_cache_update_ready_i,
     output logic                          cache_tree_line_valid_o,
     output logic       [  AXI_DATA_W-1:0] cache_tree_line_data_o,
@@ -94,7 +93,6 @@ module bm_meta_evict
   localparam int unsigned STORE_W = ENTRY_W + BEAT_W;
   localparam logic [BEAT_W-1:0] LAST_ROW = BEAT_W'(BEATS_PER_LINE - 1);
 
-  localparam int unsigned COUNT_W = $clog2(NUM_EVICT_ENTRIES + 1);
 
   evict_state_e [NUM_EVICT_ENTRIES-1:0] state_q;
   line_addr_t [NUM_EVICT_ENTRIES-1:0] line_q;
@@ -424,7 +422,6 @@ module bm_meta_evict
   logic walk_beat_q;
   logic walk_read;
   logic walk_stream_done;
-  logic [COUNT_W-1:0] used_count;
 
   assign walk_candidate = walkable & {NUM_EVICT_ENTRIES{!walk_active_q && !fail_i}};
 
@@ -466,18 +463,10 @@ module bm_meta_evict
     end
   end
 
-  always_comb begin
-    used_count = '0;
-    for (int e = 0; e < NUM_EVICT_ENTRIES; e++) begin
-      used_count = used_count + COUNT_W'(busy[e]);
-    end
-  end
-
   assign cache_tree_update_valid_o = walk_found;
   assign cache_tree_update_line_o = line_q[walk_next];
   assign cache_tree_update_level_o = level_q[walk_next];
   assign cache_tree_update_entry_o = walk_next;
-  assign cache_tree_update_urgent_o = (used_count > COUNT_W'(NUM_EVICT_ENTRIES / 2));
   assign walk_start = cache_tree_update_valid_o && tree_cache_update_ready_i;
 
   assign walk_read = walk_active_q && !walk_reads_done_q && !w_read && !move_read

@@ -39,7 +39,6 @@ interface meta_cache_if (
   line_addr_t update_line;
   logic [TREE_LEVEL_W-1:0] update_level;
   logic [EVICT_ENTRY_W-1:0] update_entry;
-  logic update_urgent;
   logic update_ready;
   logic line_valid;
   logic [AXI_DATA_W-1:0] line_data;
