@@ -278,8 +278,16 @@ module bm_tree_launch
 
   logic block_free;
   logic block_claim;
-  assign block_free  = first_blocked && !free_seen_q;
+  logic block_free_update;
+  logic block_claim_update;
+  logic block_free_verify;
+  logic block_claim_verify;
+  assign block_free = first_blocked && !free_seen_q;
   assign block_claim = grant_fail && conflict_held;
+  assign block_free_update = block_free && cand_update_q;
+  assign block_claim_update = block_claim && cand_update_q;
+  assign block_free_verify = block_free && !cand_update_q;
+  assign block_claim_verify = block_claim && !cand_update_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -293,18 +301,19 @@ module bm_tree_launch
       verify_wait_free_q  <= 1'b0;
       verify_wait_claim_q <= 1'b0;
     end else begin
-      // A withdrawn request forgets that it was waiting
-      if (evict_free_i || !update_valid_i || (block_free && cand_update_q)) begin
-        update_wait_free_q <= !evict_free_i && update_valid_i;
+      // A withdrawn request forgets that it was waiting. Both reasons share the blocked line, so
+      // a new block clears the other reason, which may belong to another line.
+      if (evict_free_i || !update_valid_i || (block_free_update || block_claim_update)) begin
+        update_wait_free_q <= block_free_update && !evict_free_i && update_valid_i;
       end
-      if ((|slot_release_i) || !update_valid_i || (block_claim && cand_update_q)) begin
-        update_wait_claim_q <= !(|slot_release_i) && update_valid_i;
+      if ((|slot_release_i) || !update_valid_i || (block_free_update || block_claim_update)) begin
+        update_wait_claim_q <= block_claim_update && !(|slot_release_i) && update_valid_i;
       end
-      if (evict_free_i || !verify_valid_i || (block_free && !cand_update_q)) begin
-        verify_wait_free_q <= !evict_free_i && verify_valid_i;
+      if (evict_free_i || !verify_valid_i || (block_free_verify || block_claim_verify)) begin
+        verify_wait_free_q <= block_free_verify && !evict_free_i && verify_valid_i;
       end
-      if ((|slot_release_i) || !verify_valid_i || (block_claim && !cand_update_q)) begin
-        verify_wait_claim_q <= !(|slot_release_i) && verify_valid_i;
+      if ((|slot_release_i) || !verify_valid_i || (block_free_verify || block_claim_verify)) begin
+        verify_wait_claim_q <= block_claim_verify && !(|slot_release_i) && verify_valid_i;
       end
     end
   end
