@@ -537,24 +537,24 @@ The number of slots was measured with the top-level test ``random_region``
 16 KiB cache, memory model with 110-cycle reads), once with the default four
 slots and once with eight (and eight pin registers in the cache), and the
 tree engine was synthesized alone with the synthesis script at the slow
-corner for both. With update walks running alone the same test reached 1.5%
-of the port.
+corner for both. In both builds the latest path is the launcher's address
+arithmetic for the path of a new request. With update walks running alone
+the same test reached 1.5% of the port.
 
 ==========  ==================  ==================  =========  ============
 Walk slots  ``random_region``   Tree engine cells   Registers  Setup slack
 ==========  ==================  ==================  =========  ============
-4           3.6% (442,874 cyc)  44,699              9,178      +41 ps
+4           3.6% (442,874 cyc)  44,886              9,178      +7 ps
 8           5.3% (302,921 cyc)  80,897              16,173     +2 ps
 ==========  ==================  ==================  =========  ============
 
-Eight slots give 47% more random throughput for 81% more cells, and the
-default stays at four. In
-the four-slot run a verify walk held its slot for 195 cycles on average (280
-at most), an update walk for 277 (464 at most), and a launch took 33 cycles
-from its first probe to the start of the walk. One update walk in five found
-its parent on chip and needed only the patch. These walk figures come from a
-probe of the slot states that was bound into the engine for that run and is
-not part of the testbench. The counter-hit latency test ``r12`` (seed 23)
+Eight slots give 47% more random throughput for 80% more cells, and the
+default stays at four. In the four-slot run a verify walk held its slot for
+195 cycles on average (280 at most), an update walk for 277 (464 at most),
+and a launch took 33 cycles from its first probe to the start of the walk.
+One update walk in five found its parent on chip and needed only the patch.
+These walk figures come from a probe of the slot states that was bound into
+the engine for that run and is not part of the testbench. The counter-hit latency test ``r12`` (seed 23)
 measures a p99 of 6 cycles, because verify walks no longer wait for update
 walks.
 
