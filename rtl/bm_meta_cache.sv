@@ -3,10 +3,10 @@
 // decision stage, which looks up the tags, the miss registers and the eviction buffer and updates
 // all of them in the same cycle, so later requests always see the tables as they are. Hits go on
 // to the data RAMs in bm_meta_lookup. A request that must wait for a resource goes back to its
-// client queue and sleeps there until a miss register, buffer entry or replay slot frees.
-// Counter blocks come in only through verify walks of the tree engine and leave only after its
-// update walks. Tree nodes are kept clean: the tree engine probes, inserts and patches them, and
-// every such operation is answered in order through S2 and S3, with miss set when it had no effect.
+// client queue and sleeps there until a miss register, buffer entry, replay slot or pin frees.
+// Counter blocks come in only through verify walks of the tree engine, and dirty counter blocks
+// and tree nodes leave only after its update walks. The tree engine's node operations never wait
+// and are answered in order through S2 and S3, with miss set when they had no effect.
 module bm_meta_cache
   import bm_pkg::*;
 #(
@@ -42,21 +42,24 @@ module bm_meta_cache
     output fault_t cache_ctrl_fault_o,
 
     // Tree engine
-    output logic                        cache_tree_verify_valid_o,
-    output line_addr_t                  cache_tree_verify_line_o,
-    output logic       [           2:0] cache_tree_verify_mshr_o,
-    input  logic                        tree_cache_verify_ready_i,
-    input  logic                        tree_cache_fill_valid_i,
-    input  eng_r_t                      tree_cache_fill_i,
-    output logic                        cache_tree_fill_ready_o,
-    output logic                        cache_tree_update_valid_o,
-    output line_addr_t                  cache_tree_update_line_o,
-    output logic                        cache_tree_update_urgent_o,
-    input  logic                        tree_cache_update_ready_i,
-    output logic                        cache_tree_line_valid_o,
-    output logic       [AXI_DATA_W-1:0] cache_tree_line_data_o,
-    input  logic                        tree_cache_update_done_i,
-    input  logic                        tree_cache_update_drop_i
+    output logic                           cache_tree_verify_valid_o,
+    output line_addr_t                     cache_tree_verify_line_o,
+    output logic       [              2:0] cache_tree_verify_mshr_o,
+    input  logic                           tree_cache_verify_ready_i,
+    input  logic                           tree_cache_fill_valid_i,
+    input  eng_r_t                         tree_cache_fill_i,
+    output logic                           cache_tree_fill_ready_o,
+    output logic                           cache_tree_update_valid_o,
+    output line_addr_t                     cache_tree_update_line_o,
+    output logic       [ TREE_LEVEL_W-1:0] cache_tree_update_level_o,
+    output logic       [EVICT_ENTRY_W-1:0] cache_tree_update_entry_o,
+    input  logic                           tree_cache_update_ready_i,
+    output logic                           cache_tree_line_valid_o,
+    output logic       [   AXI_DATA_W-1:0] cache_tree_line_data_o,
+    input  logic                           tree_cache_update_done_i,
+    input  logic                           tree_cache_update_drop_i,
+    input  logic       [EVICT_ENTRY_W-1:0] tree_cache_update_entry_i,
+    output logic                           cache_tree_evict_free_o
 );
 
   localparam int unsigned SETS = CACHE_KB * 1024 / (LINE_BYTES * META_WAYS);
@@ -69,28 +72,7 @@ module bm_meta_cache
   localparam int unsigned CLIENT_W = $clog2(NUM_META_CLIENTS);
   localparam int unsigned POOL_DEPTH = 16;
   localparam int unsigned POOL_W = $clog2(POOL_DEPTH);
-  localparam int unsigned REQ_W = $bits(meta_req_t);
-
-  typedef enum logic [1:0] {
-    KIND_REQUEST = 2'd0,
-    KIND_REPLAY  = 2'd1,
-    KIND_INSTALL = 2'd2
-  } kind_e;
-
-  typedef enum logic [3:0] {
-    ACT_STALL   = 4'd0,
-    ACT_BOUNCE  = 4'd1,
-    ACT_DROP    = 4'd2,
-    ACT_HIT     = 4'd3,
-    ACT_MERGE   = 4'd4,
-    ACT_MISS    = 4'd5,
-    ACT_TAKE    = 4'd6,
-    ACT_REPLAY  = 4'd7,
-    ACT_INSTALL = 4'd8,
-    ACT_ANSWER  = 4'd9,
-    ACT_INSERT  = 4'd10,
-    ACT_APPEND  = 4'd11
-  } action_e;
+  localparam int unsigned SLOT_W = $clog2(META_PIN_SLOTS);
 
   // Unit clock gate
 
@@ -104,48 +86,15 @@ module bm_meta_cache
       .clk_o        (clk_gated)
   );
 
-  // Client queues
-
-  logic [NUM_META_CLIENTS-1:0] head_valid;
-  meta_req_t head_req[NUM_META_CLIENTS];
-  logic [NUM_META_CLIENTS-1:0] head_pop;
-
-  for (genvar c = 0; c < NUM_META_CLIENTS; c++) begin : g_client
-    logic [REQ_W-1:0] head_bits;
-    logic [1:0] count;
-
-    bm_fifo #(
-        .WIDTH(REQ_W),
-        .DEPTH(2)
-    ) u_queue (
-        .clk_i       (clk_gated),
-        .rst_ni      (rst_ni),
-        .push_valid_i(cli_cache_req_valid_i[c]),
-        .push_data_i (cli_cache_req_i[c]),
-        .push_ready_o(cache_cli_req_ready_o[c]),
-        .pop_valid_o (head_valid[c]),
-        .pop_data_o  (head_bits),
-        .pop_ready_i (head_pop[c]),
-        .count_o     (count)
-    );
-
-    assign head_req[c] = meta_req_t'(head_bits);
-
-    logic unused_count;
-    assign unused_count = ^count;
-  end
-
   // Decision stage register
 
   logic s1_valid_q;
-  kind_e s1_kind_q;
+  meta_kind_e s1_kind_q;
   logic [CLIENT_W-1:0] s1_client_q;
   logic [POOL_W-1:0] s1_pool_q;
   logic [MSHR_W-1:0] s1_mshr_q;
   meta_req_t s1_req_q;
-  action_e s1_action;
   logic s1_leave;
-  logic s1_open;
 
   // Replay pool
   logic pool_free_found;
@@ -165,6 +114,7 @@ module bm_meta_cache
   logic [META_WAYS-1:0] way_valid;
   logic [META_WAYS-1:0] way_dirty;
   logic [META_WAYS-1:0][LINE_TAG_W-1:0] way_tag;
+  logic [META_WAYS-1:0][TREE_LEVEL_W-1:0] way_level;
   meta_class_e way_cls[META_WAYS];
   logic hit;
   logic [WAY_W-1:0] hit_way;
@@ -202,78 +152,9 @@ module bm_meta_cache
 
   // Decision
 
-  logic op_write;
-  logic op_prefetch;
-  logic op_insert;
-  logic op_patch;
-  logic op_node;
   logic s2_ready;
-  logic alloc_ok;
-  logic merge_ok;
-  logic [WAY_W-1:0] s1_mshr_way;
-  logic s1_mshr_err;
-
-  assign op_write = (s1_req_q.op == META_OP_WRITE);
-  assign op_prefetch = (s1_req_q.op == META_OP_PREFETCH);
-  assign op_insert = (s1_req_q.op == META_OP_INSERT);
-  assign op_patch = (s1_req_q.op == META_OP_PATCH);
-  assign op_node = (s1_req_q.op == META_OP_PROBE) || op_insert || op_patch;
-  assign s1_mshr_way = mshr_way[s1_mshr_q];
-  assign s1_mshr_err = mshr_err[s1_mshr_q];
-
-  assign alloc_ok = victim_found && mshr_free_found && (!victim_dirty || evict_free_found)
-      && (op_prefetch || pool_free_found);
-
-  // A failed fill keeps its register only to answer its waiters, so later requests wait it out
-  assign merge_ok = !op_prefetch && pool_free_found
-      && !(mshr_replay[mshr_match_index] && mshr_err[mshr_match_index]);
-
-  // Node insert in progress: words 1 to 3 must follow word 0 in order, or the insert is dropped
-  logic insert_open_q;
-  line_addr_t insert_line_q;
-  logic [WAY_W-1:0] insert_way_q;
-  logic [BEAT_W-1:0] insert_word_q;
-  logic node_hit;
-  logic insert_room;
-  logic insert_next;
-
-  assign node_hit = hit && (way_cls[hit_way] == META_CLASS_TREE);
-  assign insert_room = !hit && !mshr_match && !evict_match && node_found;
-  assign insert_next = insert_open_q && (insert_line_q == query_line)
-      && (s1_req_q.word == insert_word_q);
-
-  // Node operations never wait for a resource, so they keep their client's order
-  always_comb begin
-    s1_action = ACT_STALL;
-    unique case (s1_kind_q)
-      KIND_INSTALL: s1_action = ACT_INSTALL;
-      KIND_REPLAY:  s1_action = s2_ready ? ACT_REPLAY : ACT_STALL;
-      default: begin
-        if (op_node) begin
-          if (!s2_ready) begin
-            s1_action = ACT_STALL;
-          end else if (op_insert && s1_req_q.word == '0) begin
-            s1_action = insert_room ? ACT_INSERT : ACT_ANSWER;
-          end else if (op_insert) begin
-            s1_action = insert_next ? ACT_APPEND : ACT_ANSWER;
-          end else begin
-            s1_action = node_hit ? ACT_HIT : ACT_ANSWER;
-          end
-        end else if (mshr_match) begin
-          s1_action = merge_ok ? ACT_MERGE : op_prefetch ? ACT_DROP : ACT_BOUNCE;
-        end else if (hit) begin
-          s1_action = op_prefetch ? ACT_DROP : s2_ready ? ACT_HIT : ACT_STALL;
-        end else if (alloc_ok && (!evict_match || evict_match_queued)) begin
-          s1_action = evict_match ? ACT_TAKE : ACT_MISS;
-        end else begin
-          s1_action = op_prefetch ? ACT_DROP : ACT_BOUNCE;
-        end
-      end
-    endcase
-  end
-
-  logic commit;
-  logic commit_hit;
+  logic op_node;
+  logic op_prefetch;
   logic commit_replay;
   logic commit_install;
   logic commit_alloc;
@@ -281,30 +162,7 @@ module bm_meta_cache
   logic commit_merge;
   logic commit_bounce;
   logic commit_answer;
-  logic commit_insert;
-  logic commit_append;
-  logic insert_last;
-
-  assign s1_leave = s1_valid_q && (s1_action != ACT_STALL);
-  assign commit = s1_leave;
-  assign commit_hit = commit && (s1_action == ACT_HIT);
-  assign commit_replay = commit && (s1_action == ACT_REPLAY);
-  assign commit_install = commit && (s1_action == ACT_INSTALL);
-  assign commit_take = commit && (s1_action == ACT_TAKE);
-  assign commit_alloc = commit && (s1_action == ACT_MISS || s1_action == ACT_TAKE);
-  assign commit_merge = commit && (s1_action == ACT_MERGE);
-  assign commit_bounce = commit && (s1_action == ACT_BOUNCE);
-  assign commit_answer = commit && (s1_action == ACT_ANSWER);
-  assign commit_insert = commit && (s1_action == ACT_INSERT);
-  assign commit_append = commit && (s1_action == ACT_APPEND);
-  assign insert_last = (s1_req_q.word == BEAT_W'(BEATS_PER_LINE - 1));
-
-  for (genvar c = 0; c < NUM_META_CLIENTS; c++) begin : g_pop
-    assign head_pop[c] = commit && (s1_kind_q == KIND_REQUEST) && !commit_bounce
-        && (s1_client_q == CLIENT_W'(c));
-  end
-
-  // Table update at the decision set
+  logic commit_unpin;
   logic update_valid;
   logic [WAY_W-1:0] update_way;
   logic update_line_valid;
@@ -313,96 +171,87 @@ module bm_meta_cache
   logic update_touch;
   logic update_tag;
   meta_class_e update_cls;
-
-  // A node being inserted stays invalid until its last word, so a probe never sees half a node
-  always_comb begin
-    update_valid = commit_hit || commit_replay || commit_install || commit_alloc || commit_insert
-        || (commit_append && insert_last);
-    update_way = victim_way;
-    update_line_valid = 1'b1;
-    update_dirty = 1'b0;
-    update_owned = 1'b1;
-    update_touch = 1'b1;
-    if (commit_hit) begin
-      update_way   = hit_way;
-      update_dirty = way_dirty[hit_way] || op_write;
-      update_owned = 1'b0;
-    end else if (commit_replay) begin
-      update_way = s1_mshr_way;
-      update_line_valid = way_valid[s1_mshr_way];
-      update_dirty = way_dirty[s1_mshr_way] || (op_write && !s1_mshr_err);
-      update_owned = !last_waiter;
-      update_touch = !s1_mshr_err;
-    end else if (commit_install) begin
-      update_way = s1_mshr_way;
-      update_line_valid = !s1_mshr_err;
-      update_dirty = mshr_take[s1_mshr_q] && !s1_mshr_err;
-      update_owned = has_waiters;
-      update_touch = 1'b0;
-    end else if (commit_insert) begin
-      update_way = node_way;
-      update_line_valid = 1'b0;
-      update_owned = 1'b0;
-    end else if (commit_append) begin
-      update_way   = insert_way_q;
-      update_owned = 1'b0;
-      update_touch = 1'b0;
-    end
-  end
-
-  assign update_tag = commit_alloc || commit_insert;
-  assign update_cls = commit_insert ? META_CLASS_TREE : s1_req_q.cls;
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      insert_open_q <= 1'b0;
-    end else if (ctrl_flush_i) begin
-      insert_open_q <= 1'b0;
-    end else if (commit && op_insert) begin
-      insert_open_q <= commit_insert || (commit_append && !insert_last);
-    end
-  end
-
-  always_ff @(posedge clk_gated) begin
-    if (commit_insert) begin
-      insert_line_q <= query_line;
-      insert_way_q  <= node_way;
-    end
-    if (commit_insert || commit_append) begin
-      insert_word_q <= s1_req_q.word + 1'b1;
-    end
-  end
-
-  // Hooks into the pipeline
-
+  logic [TREE_LEVEL_W-1:0] update_level;
   logic s2_load;
   logic [WAY_W-1:0] s2_way;
   logic s2_write;
   logic [1:0] s2_wmask;
   logic reserve_valid;
+  logic [WAY_W-1:0] reserve_way;
+  logic [META_WAYS-1:0] set_pinned;
+  line_addr_t [META_PIN_SLOTS-1:0] pin_line;
+  logic pin_set;
+  logic [SLOT_W-1:0] pin_slot;
+  logic pin_release;
 
-  assign s2_load = commit_hit || commit_replay || commit_answer || commit_insert || commit_append;
-
-  always_comb begin
-    s2_way = s1_mshr_way;
-    if (commit_hit) begin
-      s2_way = hit_way;
-    end else if (commit_insert) begin
-      s2_way = node_way;
-    end else if (commit_append) begin
-      s2_way = insert_way_q;
-    end
-  end
-
-  // Inserts write whole words, patches the halves they select, and neither dirties the line
-  assign s2_write = op_write || op_insert || op_patch;
-  assign s2_wmask = op_insert ? 2'b11 : s1_req_q.wmask;
-  assign reserve_valid = insert_open_q && (insert_line_q[SET_W-1:0] == query_set);
+  bm_meta_decide #(
+      .SET_W(SET_W)
+  ) u_decide (
+      .clk_i               (clk_gated),
+      .rst_ni              (rst_ni),
+      .flush_i             (ctrl_flush_i),
+      .valid_i             (s1_valid_q),
+      .kind_i              (s1_kind_q),
+      .req_i               (s1_req_q),
+      .way_valid_i         (way_valid),
+      .way_dirty_i         (way_dirty),
+      .way_cls_i           (way_cls),
+      .hit_i               (hit),
+      .hit_way_i           (hit_way),
+      .victim_found_i      (victim_found),
+      .victim_way_i        (victim_way),
+      .victim_dirty_i      (victim_dirty),
+      .node_found_i        (node_found),
+      .node_way_i          (node_way),
+      .mshr_match_i        (mshr_match),
+      .mshr_match_failed_i (mshr_replay[mshr_match_index] && mshr_err[mshr_match_index]),
+      .mshr_free_found_i   (mshr_free_found),
+      .mshr_way_i          (mshr_way[s1_mshr_q]),
+      .mshr_err_i          (mshr_err[s1_mshr_q]),
+      .mshr_take_i         (mshr_take[s1_mshr_q]),
+      .evict_match_i       (evict_match),
+      .evict_match_queued_i(evict_match_queued),
+      .evict_free_found_i  (evict_free_found),
+      .pool_free_found_i   (pool_free_found),
+      .has_waiters_i       (has_waiters),
+      .last_waiter_i       (last_waiter),
+      .s2_ready_i          (s2_ready),
+      .leave_o             (s1_leave),
+      .commit_replay_o     (commit_replay),
+      .commit_install_o    (commit_install),
+      .commit_alloc_o      (commit_alloc),
+      .commit_take_o       (commit_take),
+      .commit_merge_o      (commit_merge),
+      .commit_bounce_o     (commit_bounce),
+      .commit_answer_o     (commit_answer),
+      .commit_unpin_o      (commit_unpin),
+      .op_node_o           (op_node),
+      .op_prefetch_o       (op_prefetch),
+      .update_valid_o      (update_valid),
+      .update_way_o        (update_way),
+      .update_line_valid_o (update_line_valid),
+      .update_dirty_o      (update_dirty),
+      .update_owned_o      (update_owned),
+      .update_touch_o      (update_touch),
+      .update_tag_o        (update_tag),
+      .update_cls_o        (update_cls),
+      .update_level_o      (update_level),
+      .s2_load_o           (s2_load),
+      .s2_way_o            (s2_way),
+      .s2_write_o          (s2_write),
+      .s2_wmask_o          (s2_wmask),
+      .reserve_valid_o     (reserve_valid),
+      .reserve_way_o       (reserve_way),
+      .set_pinned_o        (set_pinned),
+      .pin_line_o          (pin_line),
+      .pin_set_o           (pin_set),
+      .pin_slot_o          (pin_slot),
+      .pin_release_o       (pin_release)
+  );
 
   // Lookup and data path. Only client requests look at the tags, so only they read the tag RAM.
 
   logic take_client;
-  logic [CLIENT_W-1:0] client_index;
   logic [SET_W-1:0] load_set;
   logic s2_valid;
   logic [WAY_W-1:0] s2_way_busy;
@@ -438,6 +287,7 @@ module bm_meta_cache
       .query_valid_o        (way_valid),
       .query_dirty_o        (way_dirty),
       .query_tag_o          (way_tag),
+      .query_level_o        (way_level),
       .query_cls_o          (way_cls),
       .query_hit_o          (hit),
       .query_hit_way_o      (hit_way),
@@ -446,7 +296,8 @@ module bm_meta_cache
       .node_found_o         (node_found),
       .node_way_o           (node_way),
       .reserve_valid_i      (reserve_valid),
-      .reserve_way_i        (insert_way_q),
+      .reserve_way_i        (reserve_way),
+      .pinned_i             (set_pinned),
       .update_valid_i       (update_valid),
       .update_way_i         (update_way),
       .update_line_valid_i  (update_line_valid),
@@ -454,6 +305,7 @@ module bm_meta_cache
       .update_owned_i       (update_owned),
       .update_tag_i         (update_tag),
       .update_cls_i         (update_cls),
+      .update_level_i       (update_level),
       .update_touch_i       (update_touch),
       .s2_load_i            (s2_load),
       .s2_client_i          (s1_client_q),
@@ -463,8 +315,10 @@ module bm_meta_cache
       .s2_wmask_i           (s2_wmask),
       .s2_wdata_i           (s1_req_q.wdata),
       .s2_way_i             (s2_way),
-      .s2_err_i             (commit_replay && s1_mshr_err),
+      .s2_err_i             (commit_replay && mshr_err[s1_mshr_q]),
       .s2_miss_i            (commit_answer),
+      .s2_quiet_i           (commit_unpin),
+      .s2_outstanding_i     (op_node && evict_match),
       .s2_ready_o           (s2_ready),
       .s2_valid_o           (s2_valid),
       .s2_way_o             (s2_way_busy),
@@ -579,177 +433,109 @@ module bm_meta_cache
   bm_meta_evict #(
       .SET_W(SET_W)
   ) u_evict (
-      .clk_i                     (clk_gated),
-      .rst_ni                    (rst_ni),
-      .flush_i                   (ctrl_flush_i),
-      .fail_i                    (ctrl_fail_i),
-      .query_valid_i             (s1_valid_q),
-      .query_line_i              (query_line),
-      .match_o                   (evict_match),
-      .match_index_o             (evict_match_index),
-      .match_queued_o            (evict_match_queued),
-      .free_found_o              (evict_free_found),
-      .free_index_o              (evict_free_index),
-      .alloc_valid_i             (commit_alloc && victim_dirty),
-      .alloc_line_i              ({way_tag[victim_way], query_set}),
-      .alloc_cls_i               (way_cls[victim_way]),
-      .alloc_way_i               (victim_way),
-      .take_valid_i              (commit_take),
-      .take_index_i              (evict_match_index),
-      .freed_o                   (evict_freed),
-      .copy_valid_o              (copy_valid),
-      .copy_way_o                (copy_way),
-      .copy_row_o                (copy_row),
-      .copy_grant_i              (copy_grant),
-      .ram_rdata_i               (ram_rdata),
-      .copy_done_valid_o         (copy_done_valid),
-      .copy_done_entry_o         (copy_done_entry),
-      .move_start_i              (move_start),
-      .move_entry_i              (move_entry),
-      .move_way_i                (move_start_way),
-      .move_set_i                (move_start_set),
-      .move_mshr_i               (move_mshr),
-      .move_busy_o               (move_busy),
-      .move_valid_o              (move_valid),
-      .move_way_o                (move_way),
-      .move_row_o                (move_row),
-      .move_data_o               (move_data),
-      .move_grant_i              (move_grant),
-      .move_done_valid_o         (move_done_valid),
-      .move_done_mshr_o          (move_done_mshr),
-      .cache_tree_update_valid_o (cache_tree_update_valid_o),
-      .cache_tree_update_line_o  (cache_tree_update_line_o),
-      .cache_tree_update_urgent_o(cache_tree_update_urgent_o),
-      .tree_cache_update_ready_i (tree_cache_update_ready_i),
-      .cache_tree_line_valid_o   (cache_tree_line_valid_o),
-      .cache_tree_line_data_o    (cache_tree_line_data_o),
-      .tree_cache_update_done_i  (tree_cache_update_done_i),
-      .tree_cache_update_drop_i  (tree_cache_update_drop_i),
-      .cache_mem_aw_valid_o      (cache_mem_aw_valid_o),
-      .cache_mem_aw_o            (cache_mem_aw_o),
-      .mem_cache_aw_ready_i      (mem_cache_aw_ready_i),
-      .cache_mem_w_valid_o       (cache_mem_w_valid_o),
-      .cache_mem_w_o             (cache_mem_w_o),
-      .mem_cache_w_ready_i       (mem_cache_w_ready_i),
-      .mem_cache_b_valid_i       (mem_cache_b_valid_i),
-      .mem_cache_b_i             (mem_cache_b_i),
-      .fault_valid_o             (evict_fault_valid),
-      .fault_line_o              (evict_fault_line),
-      .busy_o                    (evict_busy)
+      .clk_i                    (clk_gated),
+      .rst_ni                   (rst_ni),
+      .flush_i                  (ctrl_flush_i),
+      .fail_i                   (ctrl_fail_i),
+      .query_valid_i            (s1_valid_q && !op_node),
+      .query_line_i             (query_line),
+      .match_o                  (evict_match),
+      .match_index_o            (evict_match_index),
+      .match_queued_o           (evict_match_queued),
+      .free_found_o             (evict_free_found),
+      .free_index_o             (evict_free_index),
+      .alloc_valid_i            (commit_alloc && victim_dirty),
+      .alloc_line_i             ({way_tag[victim_way], query_set}),
+      .alloc_cls_i              (way_cls[victim_way]),
+      .alloc_level_i            (way_level[victim_way]),
+      .alloc_way_i              (victim_way),
+      .take_valid_i             (commit_take),
+      .take_index_i             (evict_match_index),
+      .freed_o                  (evict_freed),
+      .copy_valid_o             (copy_valid),
+      .copy_way_o               (copy_way),
+      .copy_row_o               (copy_row),
+      .copy_grant_i             (copy_grant),
+      .ram_rdata_i              (ram_rdata),
+      .copy_done_valid_o        (copy_done_valid),
+      .copy_done_entry_o        (copy_done_entry),
+      .move_start_i             (move_start),
+      .move_entry_i             (move_entry),
+      .move_way_i               (move_start_way),
+      .move_set_i               (move_start_set),
+      .move_mshr_i              (move_mshr),
+      .move_busy_o              (move_busy),
+      .move_valid_o             (move_valid),
+      .move_way_o               (move_way),
+      .move_row_o               (move_row),
+      .move_data_o              (move_data),
+      .move_grant_i             (move_grant),
+      .move_done_valid_o        (move_done_valid),
+      .move_done_mshr_o         (move_done_mshr),
+      .cache_tree_update_valid_o(cache_tree_update_valid_o),
+      .cache_tree_update_line_o (cache_tree_update_line_o),
+      .cache_tree_update_level_o(cache_tree_update_level_o),
+      .cache_tree_update_entry_o(cache_tree_update_entry_o),
+      .tree_cache_update_ready_i(tree_cache_update_ready_i),
+      .cache_tree_line_valid_o  (cache_tree_line_valid_o),
+      .cache_tree_line_data_o   (cache_tree_line_data_o),
+      .tree_cache_update_done_i (tree_cache_update_done_i),
+      .tree_cache_update_drop_i (tree_cache_update_drop_i),
+      .tree_cache_update_entry_i(tree_cache_update_entry_i),
+      .cache_tree_evict_free_o  (cache_tree_evict_free_o),
+      .cache_mem_aw_valid_o     (cache_mem_aw_valid_o),
+      .cache_mem_aw_o           (cache_mem_aw_o),
+      .mem_cache_aw_ready_i     (mem_cache_aw_ready_i),
+      .cache_mem_w_valid_o      (cache_mem_w_valid_o),
+      .cache_mem_w_o            (cache_mem_w_o),
+      .mem_cache_w_ready_i      (mem_cache_w_ready_i),
+      .mem_cache_b_valid_i      (mem_cache_b_valid_i),
+      .mem_cache_b_i            (mem_cache_b_i),
+      .fault_valid_o            (evict_fault_valid),
+      .fault_line_o             (evict_fault_line),
+      .busy_o                   (evict_busy)
   );
 
-  // Arbitration into the decision stage: installs, then replays, then clients
-
-  logic [NUM_MSHRS-1:0] install_candidates;
-  logic [NUM_META_CLIENTS-1:0] client_candidates;
-  logic [NUM_META_CLIENTS-1:0] sleep_q;
-  logic install_found;
-  logic [MSHR_W-1:0] install_index;
-  logic [NUM_META_CLIENTS-1:0] client_grant;
-  logic client_found;
-  logic take_install;
-  logic take_replay;
-  logic s1_load;
-
-  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_install_candidate
-    assign install_candidates[m] = mshr_done[m]
-        && !(s1_valid_q && s1_kind_q == KIND_INSTALL && s1_mshr_q == MSHR_W'(m));
-  end
-
-  for (genvar c = 0; c < NUM_META_CLIENTS; c++) begin : g_client_candidate
-    assign client_candidates[c] = head_valid[c] && !sleep_q[c]
-        && !(s1_valid_q && s1_kind_q == KIND_REQUEST && s1_client_q == CLIENT_W'(c));
-  end
-
-  always_comb begin
-    install_found = 1'b0;
-    install_index = '0;
-    for (int m = NUM_MSHRS - 1; m >= 0; m--) begin
-      if (install_candidates[m]) begin
-        install_found = 1'b1;
-        install_index = MSHR_W'(m);
-      end
-    end
-  end
-
-  // An empty stage opens only for a candidate, so its valid flop is not loaded while idle
-  assign s1_open = s1_leave || (!s1_valid_q && (install_found || replay_found || client_found));
-  assign take_install = s1_open && install_found;
-  assign take_replay = s1_open && !install_found && replay_found;
-  assign take_client = s1_open && !install_found && !replay_found && client_found;
-  assign s1_load = take_install || take_replay || take_client;
-  assign load_set = head_req[client_index].line_addr[SET_W-1:0];
-
-  bm_rr_arb #(
-      .NUM_REQS(NUM_META_CLIENTS)
-  ) u_client_arb (
-      .clk_i        (clk_gated),
-      .rst_ni       (rst_ni),
-      .req_i        (client_candidates),
-      .advance_i    (take_client),
-      .grant_o      (client_grant),
-      .grant_index_o(client_index),
-      .grant_valid_o(client_found)
-  );
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-    end else if (ctrl_flush_i) begin
-      s1_valid_q <= 1'b0;
-    end else if (s1_open) begin
-      s1_valid_q <= s1_load;
-    end
-  end
-
-  always_ff @(posedge clk_gated) begin
-    if (s1_load) begin
-      if (take_install) begin
-        s1_kind_q <= KIND_INSTALL;
-        s1_mshr_q <= install_index;
-        s1_req_q <= '{
-            op: META_OP_READ,
-            cls: META_CLASS_MAC,
-            line_addr: mshr_line[install_index],
-            word: '0,
-            wmask: '0,
-            wdata: '0,
-            tag: '0
-        };
-      end else if (take_replay) begin
-        s1_kind_q <= KIND_REPLAY;
-        s1_pool_q <= replay_index;
-        s1_client_q <= replay_client;
-        s1_mshr_q <= replay_mshr;
-        s1_req_q <= replay_req;
-      end else begin
-        s1_kind_q <= KIND_REQUEST;
-        s1_client_q <= client_index;
-        s1_req_q <= head_req[client_index];
-      end
-    end
-  end
-
-  // Sleeping queue heads wake on any event that frees what they wait for
+  // Client queues and the decision stage register
 
   logic wake;
+  logic intake_busy;
 
-  assign wake = mshr_freed || evict_freed || copy_done_valid || commit_replay;
+  assign wake = mshr_freed || evict_freed || copy_done_valid || commit_replay || pin_release;
 
-  for (genvar c = 0; c < NUM_META_CLIENTS; c++) begin : g_sleep
-    logic bounce_here;
-    assign bounce_here = commit_bounce && (s1_client_q == CLIENT_W'(c));
-
-    always_ff @(posedge clk_gated or negedge rst_ni) begin
-      if (!rst_ni) begin
-        sleep_q[c] <= 1'b0;
-      end else if (ctrl_flush_i || wake) begin
-        sleep_q[c] <= 1'b0;
-      end else if (bounce_here) begin
-        sleep_q[c] <= 1'b1;
-      end
-    end
-  end
+  bm_meta_intake #(
+      .SET_W (SET_W),
+      .POOL_W(POOL_W)
+  ) u_intake (
+      .clk_i                (clk_gated),
+      .rst_ni               (rst_ni),
+      .flush_i              (ctrl_flush_i),
+      .cli_cache_req_valid_i(cli_cache_req_valid_i),
+      .cli_cache_req_i      (cli_cache_req_i),
+      .cache_cli_req_ready_o(cache_cli_req_ready_o),
+      .mshr_done_i          (mshr_done),
+      .mshr_line_i          (mshr_line),
+      .replay_found_i       (replay_found),
+      .replay_index_i       (replay_index),
+      .replay_client_i      (replay_client),
+      .replay_mshr_i        (replay_mshr),
+      .replay_req_i         (replay_req),
+      .pin_line_i           (pin_line),
+      .pin_set_valid_i      (pin_set),
+      .pin_set_slot_i       (pin_slot),
+      .leave_i              (s1_leave),
+      .bounce_i             (commit_bounce),
+      .wake_i               (wake),
+      .s1_valid_o           (s1_valid_q),
+      .s1_kind_o            (s1_kind_q),
+      .s1_client_o          (s1_client_q),
+      .s1_pool_o            (s1_pool_q),
+      .s1_mshr_o            (s1_mshr_q),
+      .s1_req_o             (s1_req_q),
+      .load_client_o        (take_client),
+      .load_set_o           (load_set),
+      .busy_o               (intake_busy)
+  );
 
   // Requests waiting on a miss register
   bm_meta_replay #(
@@ -770,7 +556,7 @@ module bm_meta_cache
       .alloc_req_i    (s1_req_q),
       .free_valid_i   (commit_replay),
       .wake_valid_i   (commit_install),
-      .exclude_valid_i(s1_valid_q && s1_kind_q == KIND_REPLAY),
+      .exclude_valid_i(s1_valid_q && s1_kind_q == META_KIND_REPLAY),
       .replay_found_o (replay_found),
       .replay_index_o (replay_index),
       .replay_client_o(replay_client),
@@ -789,7 +575,7 @@ module bm_meta_cache
   line_addr_t read_fault_line_q;
   logic fault_load;
 
-  assign read_fault = commit_install && s1_mshr_err && !mshr_walk[s1_mshr_q];
+  assign read_fault = commit_install && mshr_err[s1_mshr_q] && !mshr_walk[s1_mshr_q];
   assign fault_load = evict_fault_valid || read_fault || read_fault_pending_q;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
@@ -832,16 +618,13 @@ module bm_meta_cache
   assign cache_ctrl_fault_valid_o = fault_valid_q;
   assign cache_ctrl_fault_o = fault_q;
 
-  assign cache_ctrl_idle_o = !(|head_valid) && !pool_busy && !s1_valid_q && !lookup_busy
+  assign cache_ctrl_idle_o = !intake_busy && !pool_busy && !s1_valid_q && !lookup_busy
       && !mshr_busy && !evict_busy && !read_fault_pending_q;
 
   // Miss registers and write-backs waiting on memory keep the clock running
   assign clock_enable = (|cli_cache_req_valid_i) || mem_cache_r_valid_i || mem_cache_b_valid_i
-      || tree_cache_fill_valid_i || tree_cache_update_done_i || ctrl_flush_i || (|head_valid)
+      || tree_cache_fill_valid_i || tree_cache_update_done_i || ctrl_flush_i || intake_busy
       || s1_valid_q || pool_busy || lookup_busy || mshr_busy || evict_busy
       || read_fault_pending_q || fault_valid_q;
-
-  logic unused_client_grant;
-  assign unused_client_grant = ^client_grant;
 
 endmodule

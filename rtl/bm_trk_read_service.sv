@@ -278,7 +278,8 @@ module bm_trk_read_service
     cfg_i.meta_base_line,
     cfg_i.meta_end_line,
     cache_rd_rsp_i.err,
-    cache_rd_rsp_i.miss
+    cache_rd_rsp_i.miss,
+    cache_rd_rsp_i.outstanding
   };
 
 endmodule
