@@ -442,8 +442,12 @@ Outstanding lines
 Inserts
   A verify walk inserts the nodes it verified, and an update walk the nodes it
   rebuilt, clean, in a free way or a clean pseudo-LRU way that is not pinned.
-  Both hold their claims until the inserts are answered, so nobody else can
-  insert or rebuild the same node meanwhile.
+  An update walk inserts only after its node writes have their Bs and its
+  patch is answered. Inserted earlier, a rebuilt node could be patched, made
+  dirty and written back by another walk while the first write is still in
+  flight, with two writes of one line outstanding (W5). Both kinds of walk
+  hold their claims until the inserts are answered, so nobody else can insert
+  or rebuild the same node meanwhile.
 
 Node writes
   Node writes take one of eight write IDs from a pool, and a routing table

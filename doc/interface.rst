@@ -307,15 +307,18 @@ The metadata cache keeps tree nodes beside counter blocks and MAC lines, and
 the tree is write-back like the rest of the metadata. A node on chip has been
 verified or built by the block, so it is trusted, and its memory copy is not
 read while it stays. A node on chip can be dirty, which means that it is newer
-than its memory copy and that its parent holds the entry of the newer version.
-The root counts as on chip and is never written to memory.
+than its memory copy. Its parent keeps the entry of the memory copy until the
+node leaves the cache, when its update walk puts the new entry into the parent
+and the node is written back. The root counts as on chip and is never written
+to memory.
 
 The newest version of a node is its copy on chip if there is one, and
-otherwise its memory copy. Whenever no walk is running and no metadata write
-is outstanding, the newest version of every counter block and node that has
-ever been written matches the entry that the newest version of its parent
-holds for it, and the root holds the entries of the top level. This is the
-invariant the tree keeps. Everything below follows from it.
+otherwise its memory copy. The tree keeps one invariant, from which everything
+below follows. Whenever no walk is running, the eviction buffer is empty and
+no metadata write is outstanding, the memory copy of every counter block and
+node that has ever been written matches the entry that the newest version of
+its parent holds for it (the root for the top level), and a clean copy on
+chip equals its memory copy.
 
 Verify walk
   A counter-block fill reads the counter block and the ancestors below the
@@ -339,16 +342,20 @@ Update walk
   to memory and patches the new entry of the highest of them into the lowest
   ancestor on chip, which becomes dirty, or into the root. The line that left
   the cache is written back after its walk. Rebuilt nodes may be kept on
-  chip, clean, under the rule of a verify walk.
+  chip, clean, under the rule of a verify walk, but only once their writes
+  have their responses and the patch is done.
 
 A tree node is read by at most one walk at a time, and never while a write of
 that node is outstanding, so a walk always reads the newest version. Tampering
 with the memory copy of a node is reported by the first walk that reads that
 copy, a verify walk with fault type 5 and an update walk with fault type 6 and
-the fail state. A memory copy that is overwritten by the block before any walk
-reads it is never used, so a replayed old version of a node whose newer copy
-is on chip, dirty or clean, is never used and is not reported. Tampering with
-a node that no walk reads again is not reported.
+the fail state. A memory copy is not read while the node has a copy on chip.
+A replayed old version of a node whose newer copy is dirty, on chip or in the
+eviction buffer, is overwritten by that copy's write-back and never used, if
+the replay lands before the write-back. A replay under a clean copy on chip
+is reported by the first walk that reads the node after the copy has been
+dropped, unless a write-back overwrites it first. Tampering with a node that
+no walk reads again is not reported.
 
 Dropping a clean node is never visible in data or responses. It only changes
 which node reads reach the downstream port. Dirty nodes that the cache drops
@@ -410,12 +417,14 @@ EVENTS.FAIL is set and the keys are zeroized in that cycle. A mode change in
 progress ends without MODE_DONE or REFUSED. No new AR or AW is accepted (and
 STATUS.CHANGING reads 1) until the requests in flight have their responses
 and the metadata state is invalidated, then traffic is accepted again, with
-region accesses answered SLVERR. A metadata or tree write-back that had
-already been handed to the memory port when the fail state began still goes
-out, so at most 16 engine writes (eight eviction-buffer entries and eight
-node writes of update walks) reach the downstream port after the first fail
-cycle, and none once STATUS.CHANGING has cleared. No write-back starts in the
-fail state. In the fail state writes to CTRL and to the
+region accesses answered SLVERR. No write-back starts in the fail state. An
+eviction write-back whose AW is still waiting in the memory port when the
+fail state begins is withdrawn. A write whose AW has been sent downstream
+completes, and so may a node write of an update walk that was already
+waiting in the memory port. At most 16 engine writes (eight eviction-buffer
+entries and eight node writes of update walks) therefore have an AW or W
+transfer on the downstream port after the first fail cycle, and none once
+STATUS.CHANGING has cleared. In the fail state writes to CTRL and to the
 configuration registers answer PSLVERR, EVENTS and IRQ_ENABLE stay writable,
 and key offers are never acknowledged. If ``fail_i`` is still high after a
 reset, the fail state is entered again.
