@@ -52,3 +52,14 @@ bind bm_req_tracker bm_tracker_cover u_bm_tracker_cover (
     .seq_trk_block_valid_i(seq_trk_block_valid_i),
     .seq_trk_block_page_i (seq_trk_block_page_i)
 );
+
+bind bm_top bm_tree_wb_cover u_bm_tree_wb_cover (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .m_axi_awvalid_o(m_axi_awvalid_o),
+    .m_axi_awready_i(m_axi_awready_i),
+    .m_axi_awid_o   (m_axi_awid_o),
+    .m_axi_bvalid_i (m_axi_bvalid_i),
+    .m_axi_bready_o (m_axi_bready_o),
+    .m_axi_bid_i    (m_axi_bid_i)
+);

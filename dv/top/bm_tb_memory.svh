@@ -63,6 +63,14 @@ class bm_tb_memory;
   // AWREADY stays low while an engine write is offered, so that write-backs queue inside the block
   bit hold_engine_aw;
 
+  // With reverse_b_group set, the Bs of engine writes are held until that many are ready, or
+  // until the oldest has waited reverse_b_wait cycles, and then offered newest first
+  int unsigned reverse_b_group;
+  int unsigned reverse_b_wait = 400;
+  bm_tb_mem_write b_release[$];
+  int unsigned b_groups_reversed;
+  int unsigned b_reordered;
+
   bm_tb_mem_read reads[$];
   bm_tb_mem_read r_cur;
   bm_tb_mem_write aw_q[$];
@@ -75,6 +83,12 @@ class bm_tb_memory;
   bm_tb_mem_write engine_writes[$];
   int unsigned level_reads[int];
   int unsigned level_writes[int];
+
+  // Tree-engine writes outstanding, and engine writes of a node and of one of its children
+  // outstanding together
+  int unsigned tree_writes_out;
+  int unsigned tree_writes_out_max;
+  int unsigned family_overlaps;
 
   bit eng_rd_busy[bit [7:0]];
   bit eng_wr_busy[bit [7:0]];
@@ -196,6 +210,8 @@ class bm_tb_memory;
     eng_rd_busy.delete();
     eng_wr_busy.delete();
     meta_wr_out.delete();
+    b_release.delete();
+    tree_writes_out = 0;
     ar_seen = 0;
     vif.arready = 0;
     vif.awready = 0;
@@ -268,6 +284,7 @@ class bm_tb_memory;
         fail($sformatf(
              "engine read of line %h while its engine write is outstanding", line_of(r.addr)));
       eng_rd_busy[r.id] = 1;
+      check_on_chip_read(line_of(r.addr));
       trace("engine read", line_of(r.addr));
       fills[line_of(r.addr)] = fills.exists(line_of(r.addr)) ? fills[line_of(r.addr)] + 1 : 1;
       engine_reads.push_back(r);
@@ -297,7 +314,12 @@ class bm_tb_memory;
       eng_wr_busy[w.id] = 1;
       if (meta_wr_out.exists(line_of(w.addr)) && meta_wr_out[line_of(w.addr)] > 0)
         fail($sformatf("second engine write to line %h while one is outstanding", line_of(w.addr)));
+      if (family_out(line_of(w.addr))) family_overlaps++;
       meta_wr_out[line_of(w.addr)]++;
+      if (w.id[6:4] == 3'd1) begin
+        tree_writes_out++;
+        if (tree_writes_out > tree_writes_out_max) tree_writes_out_max = tree_writes_out;
+      end
       trace("engine write", line_of(w.addr));
       engine_writes_total++;
       engine_writes.push_back(w);
@@ -368,10 +390,12 @@ class bm_tb_memory;
     line_t line = line_of(b_cur.addr);
     if (b_cur.id[7]) begin
       eng_wr_busy.delete(b_cur.id);
+      if (b_cur.id[6:4] == 3'd1 && tree_writes_out > 0) tree_writes_out--;
       if (meta_wr_out.exists(line) && meta_wr_out[line] > 0) meta_wr_out[line]--;
       writebacks[line] = writebacks.exists(line) ? writebacks[line] + 1 : 1;
       trace("engine write done", line, peek(line));
       writeback_cycle[line] = cycle;
+      write_done_cycle[line] = cycle;
       b_cur.done = cycle;
     end
     if (sb != null) sb.dn_write_done(b_cur);
@@ -394,6 +418,30 @@ class bm_tb_memory;
     end
   endfunction
 
+  // A counter block or node is never read from memory while a newer copy is dirty on chip or
+  // waits in the eviction buffer. A write answered in this cycle or the one before may still
+  // show in the buffer, because the view is one register behind the B.
+  int unsigned stale_reads;
+  longint write_done_cycle[line_t];
+
+  function void check_on_chip_read(line_t line);
+    longint unsigned node;
+    bit dirty;
+    line_data_t data;
+    bit recent;
+    if (tree_view == null || cfg == null || cfg.level_of(line, node) < 0) return;
+    recent = write_done_cycle.exists(line) && cycle - write_done_cycle[line] <= 2;
+    if (tree_view.in_evict(line) && !write_out(line) && !recent) begin
+      stale_reads++;
+      fail($sformatf(
+           "engine read of line %h while its newer copy waits in the eviction buffer", line));
+    end
+    if (tree_view.get_line(line, dirty, data) && dirty) begin
+      stale_reads++;
+      fail($sformatf("engine read of line %h while a dirty copy of it is on chip", line));
+    end
+  endfunction
+
   // Oldest ready entry whose ID has nothing older pending
   function int pick_read();
     bit seen[bit [7:0]];
@@ -406,11 +454,69 @@ class bm_tb_memory;
 
   function int pick_write();
     bit seen[bit [7:0]];
+    if (reverse_b_group > 0) begin
+      if (b_release.size() == 0) gather_engine_bs();
+      if (b_release.size() > 0) begin
+        foreach (b_q[i])
+        if (b_q[i] == b_release[0]) begin
+          void'(b_release.pop_front());
+          return i;
+        end
+      end
+    end
     foreach (b_q[i]) begin
-      if (!seen.exists(b_q[i].id) && b_q[i].ready_at <= cycle) return i;
+      bit held = reverse_b_group > 0 && b_q[i].id[7];
+      if (!seen.exists(b_q[i].id) && b_q[i].ready_at <= cycle && !held) return i;
       seen[b_q[i].id] = 1;
     end
     return -1;
+  endfunction
+
+  // Ready engine writes, newest first, once enough are waiting or the oldest has waited too long
+  function void gather_engine_bs();
+    bm_tb_mem_write ready[$];
+    longint oldest = cycle;
+    foreach (b_q[i])
+    if (b_q[i].id[7] && b_q[i].ready_at <= cycle) begin
+      ready.push_back(b_q[i]);
+      if (b_q[i].ready_at < oldest) oldest = b_q[i].ready_at;
+    end
+    if (ready.size() == 0) return;
+    if (ready.size() < int'(reverse_b_group) && cycle - oldest < longint'(reverse_b_wait)) return;
+    ready.rsort(w) with (w.accepted);
+    b_release = ready;
+    if (ready.size() > 1) begin
+      b_groups_reversed++;
+      b_reordered += ready.size() - 1;
+    end
+  endfunction
+
+  // Engine write of the parent or of a child of a metadata line outstanding
+  function bit family_out(line_t line);
+    longint unsigned node;
+    int level;
+    if (cfg == null) return 0;
+    level = cfg.level_of(line, node);
+    if (level < 0) return 0;
+    if (level + 1 < int'(cfg.depth()) && write_out(cfg.tree_line(level + 1, node >> 3))) return 1;
+    if (level > 0)
+      for (int c = 0; c < 8; c++) if (write_out(cfg.child_line(level, node, c))) return 1;
+    return 0;
+  endfunction
+
+  function bit write_out(line_t line);
+    return meta_wr_out.exists(line) && meta_wr_out[line] > 0;
+  endfunction
+
+  // Engine writes of tree nodes (level 1 and up) and of counter blocks so far
+  function int unsigned node_writes();
+    int unsigned total = 0;
+    foreach (level_writes[level]) if (level >= 1) total += level_writes[level];
+    return total;
+  endfunction
+
+  function int unsigned counter_block_writes();
+    return level_writes.exists(0) ? level_writes[0] : 0;
   endfunction
 
   function void start_read(bm_tb_mem_read r);

@@ -9,11 +9,23 @@ package bm_tb_pkg;
   // verilator lint_off DECLFILENAME
 
   `include "bm_tb_base.svh"
+
+  // On-chip tree state for the testbench. tb_top supplies the implementation, which reaches the
+  // views bound into the metadata cache and the tree engine by hierarchical reference.
+  virtual class bm_tb_tree_view;
+    pure virtual function bit get_line(line_t line, output bit dirty, output line_data_t data);
+    pure virtual function bit in_evict(line_t line);
+    pure virtual function bit [63:0] root_entry(int k);
+  endclass
+
+  bm_tb_tree_view tree_view;
+
   `include "bm_tb_crypto.svh"
   `include "bm_tb_memory.svh"
   `include "bm_tb_master.svh"
   `include "bm_tb_ports.svh"
   `include "bm_tb_scoreboard.svh"
   `include "bm_tb_env.svh"
+  `include "bm_tb_tree_check.svh"
   `include "bm_tb_tests.svh"
 endpackage

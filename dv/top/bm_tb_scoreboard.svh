@@ -41,6 +41,7 @@ class bm_tb_scoreboard;
 
   // Metadata lines that a protected write since the last enable can have changed
   bit meta_changeable[line_t];
+  longint session_start;
   int unsigned clean_checks;
 
   // Tree entries of written nodes, checked against every content their child was written with
@@ -86,6 +87,9 @@ class bm_tb_scoreboard;
   bit measure_beats;
   int unsigned beat_count;
   longint first_beat = -1;
+  int unsigned w_beats;
+  longint first_w = -1;
+  longint last_w;
   longint last_beat;
 
   function new(bm_tb_cfg geometry, bm_tb_memory memory);
@@ -117,6 +121,7 @@ class bm_tb_scoreboard;
         last_cipher.delete();
         dn_wait.delete();
         meta_changeable.delete();
+        session_start = now;
         check_entries(1);
         child_entries.delete();
       end
@@ -269,6 +274,9 @@ class bm_tb_scoreboard;
       return;
     end
     q = w_order[0];
+    w_beats++;
+    if (first_w < 0) first_w = cycle;
+    last_w = cycle;
     q.wdata.push_back(data);
     q.wstrb.push_back(strb);
     if (q.wdata.size() == int'(q.len) + 1) begin

@@ -1366,6 +1366,7 @@ class bm_tb_tests;
     random_traffic(600, {lines, spread}, 50, 32, 0);
     read_all(lines);
     env.wait_memory_quiet();
+    quiet_check("tree_depth spread");
 
     // Nodes on chip are not read again, and the top nodes serve every walk of their subtree. We
     // read only lines of the last root subtree for a while, which we take to push the first
@@ -1385,8 +1386,9 @@ class bm_tb_tests;
     $display("tree_depth: engine writes per level%s", level_counts(env.mem.level_writes));
     env.check(every_level(env.mem.level_reads), "walks on every level", level_counts(
               env.mem.level_reads));
-    env.check(every_level(env.mem.level_writes), "write-backs on every level", level_counts(
-              env.mem.level_writes));
+    env.check(env.mem.level_writes.exists(0) && env.mem.level_writes.exists(1),
+              "write-backs of counter blocks and level-1 nodes", level_counts(env.mem.level_writes
+              ));
     env.sb.check_entries(0);
     env.check(env.sb.entry_checks > 0, "tree entries", $sformatf(
               "%0d entries of written nodes matched their child", env.sb.entry_checks));
@@ -1419,6 +1421,7 @@ class bm_tb_tests;
     send(write_line(cfg.page_line(target - 1, 1), any_id()));
     env.wait_idle();
     flush_metadata(800);
+    quiet_check("tree_tamper path written");
     for (int level = 0; level < cfg.depth(); level++)
       env.check(env.mem.writebacks.exists(cfg.path_line(level, target)), "path in memory",
                 $sformatf("level %0d node %h written back", level, cfg.path_line(level, target)));
@@ -1494,6 +1497,7 @@ class bm_tb_tests;
     random_traffic(1500, lines, 70, 32, 0);
     env.wait_idle();
     env.mem.engine_write_extra = 0;
+    quiet_check("tree_r1 held write-backs");
     flush_metadata(int'(cfg.pages() / 24));
     lines.shuffle();
     read_all(lines);
@@ -1552,8 +1556,9 @@ class bm_tb_tests;
 
   // Review case R7: an update walk finds the parent of a dirty counter block corrupted in memory,
   // with FAIL_ON_TAMPER clear. Nothing but that walk reads the parent, so the fault must be
-  // type 6. A parent still on chip at the eviction is trusted and written through, which repairs
-  // memory, so we corrupt it again and retry until the walk has to fetch it.
+  // type 6. A parent still on chip at the eviction is trusted and patched there, and its own
+  // write-back later repairs memory, so we corrupt it again and retry until the walk has to fetch
+  // it.
   task tree_r7();
     longint unsigned target = cfg.pages() - 1;
     line_t parent = cfg.path_line(1, target);
@@ -1567,6 +1572,7 @@ class bm_tb_tests;
     send(write_line(cfg.page_line(target, 0), any_id()));
     env.wait_idle();
     flush_metadata(0);
+    quiet_check("tree_r7 before the corruption");
 
     env.sb.fail_possible = 1;
     for (attempt = 0; attempt < 8; attempt++) begin
@@ -1622,6 +1628,7 @@ class bm_tb_tests;
       random_traffic(300, lines, 50, 32, 0);
       flush_metadata(int'(cfg.pages() / 32) + 64 * round, 64);
       meetings += path_meetings(first);
+      quiet_check($sformatf("tree_walk_race round %0d", round));
     end
     env.mem.engine_read_extra = 0;
     read_all(lines);
@@ -1658,6 +1665,7 @@ class bm_tb_tests;
     write_all(region_lines);
     flush_metadata(2000);
     read_all(region_lines[0:15]);
+    quiet_check("tree_tamper_fail before the corruption");
 
     // Level 2 of the target corrupted, then the target and a burst of other traffic. Only the
     // update walk of the target's counter block touched its path, early in the flush, so we take
@@ -1877,7 +1885,14 @@ class bm_tb_tests;
       "random_region": random_region();
       "tree_cached_walk": tree_cached_walk();
       "tree_cached_tamper": tree_cached_tamper();
-      "tree_write_through": tree_write_through();
+      "tree_consistency": tree_consistency();
+      "tree_wb_siblings_fresh": tree_wb_siblings_fresh();
+      "tree_wb_dirty_parent_in_evict": tree_wb_dirty_parent_in_evict();
+      "tree_wb_no_fallback": tree_wb_no_fallback();
+      "tree_wb_write_ids": tree_wb_write_ids();
+      "tree_wb_replay_written_node": tree_wb_replay_written_node();
+      "tree_wb_replay_dirty_on_chip": tree_wb_replay_dirty_on_chip();
+      "tree_write_stream": tree_write_stream();
       "tree_random": tree_random();
       "ctr_fill_error": fill_error(0);
       "walk_fill_error": fill_error(1);
@@ -1903,6 +1918,7 @@ class bm_tb_tests;
     endcase
     env.wait_idle();
     env.wait_engine_quiet();
+    end_check(name);
     env.summary();
   endtask
 endclass

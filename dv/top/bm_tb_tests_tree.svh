@@ -2,22 +2,30 @@
 
   // Tree helpers for nodes on chip
 
-  // Entry of a page's path held by its node on this level, the child being one level down
-  function bit [63:0] path_entry(int level, longint unsigned page);
-    line_data_t node = env.mem.peek(cfg.path_line(level, page));
-    int slot = int'((page >> (3 * (level - 1))) % 8);
-    return node[64*slot+:64];
+  bm_tb_tree_check tree_check;
+
+  function bm_tb_tree_check consistency();
+    if (tree_check == null) tree_check = new(env);
+    return tree_check;
   endfunction
 
-  // Levels of a page's path whose parent entry in memory is not zero, as a mask. The root entry
-  // of the top node counts as written once that node has been written back. A walk that finds
-  // nothing of the path on chip reads exactly these levels.
+  task quiet_check(string name);
+    consistency().quiet_check(name);
+  endtask
+
+  // Levels of a page's path that a fill reads, as a mask: those below the lowest ancestor on chip
+  // whose parent entry is not zero, the entries taken from the newest version of each parent
   function int unsigned live_levels(longint unsigned page);
     int unsigned mask = 0;
-    bit live = env.mem.writebacks.exists(cfg.path_line(int'(cfg.depth()) - 1, page));
-    for (int level = int'(cfg.depth()) - 1; level >= 0 && live; level--) begin
-      mask |= 32'd1 << level;
-      if (level > 0) live = path_entry(level, page) != 0;
+    line_t parent;
+    bit parent_evict;
+    bit dirty;
+    line_data_t data;
+    if (tree_view == null) return 0;
+    for (int level = 0; level < int'(cfg.depth()); level++) begin
+      if (tree_view.get_line(cfg.path_line(level, page), dirty, data)) break;
+      if (consistency().parent_entry(cfg.path_line(level, page), parent, parent_evict) != 0)
+        mask |= 32'd1 << level;
     end
     return mask;
   endfunction
@@ -64,6 +72,7 @@
     end
     flush_metadata(int'(thrash_base), 700);
     thrash_reads(0, 500);
+    quiet_check("settled");
   endtask
 
   // Reads of lines that flush_metadata wrote from thrash_base on
@@ -89,47 +98,6 @@
     if (mask[level]) text = {text, $sformatf(" %0d", level)};
     return text == "" ? " none" : text;
   endfunction
-
-  // Every entry of every tree node in memory matches the memory copy of its child, or is zero
-  // for a child that was never written back
-  task check_tree_memory(string name);
-    int unsigned compared = 0;
-    int unsigned wrong = 0;
-    int unsigned nodes = 0;
-    foreach (env.mem.writebacks[line]) begin
-      longint unsigned node;
-      int level = cfg.level_of(line, node);
-      line_data_t data;
-      if (level < 1) continue;
-      data = env.mem.peek(line);
-      nodes++;
-      for (int c = 0; c < 8; c++) begin
-        line_t child = cfg.child_line(level, node, c);
-        bit [63:0] expected = '0;
-        if (env.mem.writebacks.exists(child))
-          expected = bm_crypto_pkg::node_tag_of(
-              env.sb.key_mac, child, 4'(level - 1), env.mem.peek(child)
-          ) | 64'h8000_0000_0000_0000;
-        compared++;
-        if (data[64*c+:64] != expected) begin
-          wrong++;
-          if (wrong <= 10)
-            $display(
-                "%s: level %0d node %h entry %0d is %h, child %h gives %h",
-                name,
-                level,
-                line,
-                c,
-                data[64*c+:64],
-                child,
-                expected
-            );
-        end
-      end
-    end
-    env.check(wrong == 0 && nodes > 0, {name, ", nodes in memory current"}, $sformatf(
-              "%0d of %0d entries of %0d nodes differ from their child", wrong, compared, nodes));
-  endtask
 
   // Response of the last logged read of a line
   function bit [1:0] read_response(line_t line, output bit found);
@@ -297,19 +265,9 @@
               ));
   endtask
 
-  // Every counter-block write-back comes with one update walk, which writes each level once
-  task check_level_writes(string name);
-    bit even = env.mem.level_writes.exists(0);
-    for (int level = 1; level < int'(cfg.depth()) && even; level++)
-      even = env.mem.level_writes.exists(level) &&
-          env.mem.level_writes[level] == env.mem.level_writes[0];
-    env.check(even, {name, ", writes on every level"}, $sformatf(
-              "engine writes per level%s", level_counts(env.mem.level_writes)));
-  endtask
 
-  // Update walks keep memory current: after every quiet spell each node entry in memory matches
-  // the memory copy of its child
-  task tree_write_through();
+  // Consistency after every quiet spell of a write-heavy mix over sixteen families of pages
+  task tree_consistency();
     line_t lines[$];
     env.protect();
     for (int family = 0; family < 16; family++)
@@ -318,18 +276,17 @@
           lines.push_back(cfg.page_line(
                           64'(family) * (cfg.pages() / 16) + 64'(p), (8 * p + 17 * j) % 64));
     write_all(lines, 32);
+    quiet_check("after the first writes");
     for (int round = 0; round < 3; round++) begin
       random_traffic(800, lines, 70, 32, 0);
-      env.wait_idle();
-      env.wait_engine_quiet();
-      check_tree_memory($sformatf("round %0d", round));
-      check_level_writes($sformatf("round %0d", round));
+      quiet_check($sformatf("round %0d", round));
     end
+    flush_metadata(int'(cfg.pages() / 32));
+    quiet_check("after the flush");
     lines.shuffle();
     read_all(lines);
-    env.wait_engine_quiet();
-    check_tree_memory("after the reads");
-    check_no_fault("tree_write_through");
+    quiet_check("after the reads");
+    check_no_fault("tree_consistency");
   endtask
 
   // Random mix over pages spread across the region, with backpressure on every channel
@@ -351,11 +308,439 @@
     env.master.valid_percent = 80;
     env.master.w_early = 1;
     shape.weight_illegal = 3;
-    random_traffic(3000, all, 50, 24, 4);
+    for (int part = 0; part < 3; part++) begin
+      random_traffic(1000, all, 50, 24, 4);
+      quiet_check($sformatf("tree_random part %0d", part));
+    end
     shape.weight_illegal = 0;
     read_all(all);
-    env.wait_engine_quiet();
-    check_tree_memory("tree_random");
-    check_level_writes("tree_random");
+    quiet_check("tree_random");
     check_no_fault("tree_random");
+  endtask
+
+  // Consistency at the end of the tests that use the tree, unless the test left protected mode
+  task end_check(string name);
+    bit tree_test = name.substr(0, 4) == "tree_";
+    if (!tree_test && name != "random" && name != "random_region" && name != "reenc_random") return;
+    if (env.sb.mode != MODE_PROTECTED) begin
+      $display("%s: ends outside protected mode, no final consistency check", name);
+      return;
+    end
+    quiet_check({name, " end"});
+  endtask
+
+  // Write-back trees
+
+  // Full writes to count pages far apart from first on, one line each, which push dirty counter
+  // blocks, MAC lines and level-1 nodes out of the cache
+  task pressure(longint unsigned first, int count, int unsigned depth = 32);
+    longint unsigned stride = cfg.pages() / 4096;
+    for (int i = 0; i < count; i++)
+      send(write_line(
+           cfg.page_line(
+               (first + 64'(i) * stride + 64'(i / 4096)) % cfg.pages(), (i * 13) % 64
+           ),
+           any_id()
+           ), depth);
+  endtask
+
+  // Pages of one family: eight siblings under level-1 node n of the root subtree's spread
+  function void family_lines(ref line_t lines[$], input longint unsigned first_page,
+                             input int pages, input int per_page);
+    for (int p = 0; p < pages; p++)
+    for (int j = 0; j < per_page; j++)
+    lines.push_back(cfg.page_line(first_page + 64'(p), (8 * p + 23 * j) % 64));
+  endfunction
+
+  // Counter-block write-backs of both pages of a pair accepted within cycles of each other
+  function bit written_together(longint unsigned page_a, longint unsigned page_b, longint first,
+                                int unsigned cycles);
+    line_t a = cfg.path_line(0, page_a);
+    line_t b = cfg.path_line(0, page_b);
+    foreach (env.mem.engine_writes[i]) begin
+      if (env.mem.engine_writes[i].accepted < first || line_of(env.mem.engine_writes[i].addr) != a)
+        continue;
+      foreach (env.mem.engine_writes[k]) begin
+        longint gap = env.mem.engine_writes[k].accepted - env.mem.engine_writes[i].accepted;
+        if (line_of(env.mem.engine_writes[k].addr) == b && gap <= cycles && gap >= -cycles)
+          return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Sibling counter blocks of a fresh region leave the cache together, so that both update walks
+  // start from a zero root entry. Each round is a new session, one pair in every root subtree
+  // but the last, which takes the pressure traffic.
+  task tree_wb_siblings_fresh();
+    int unsigned together = 0;
+    int unsigned pairs = 0;
+    int subtrees = int'(cfg.level_nodes(int'(cfg.depth()) - 1));
+    longint unsigned subtree = cfg.pages() / 64'(subtrees);
+    line_t all[$];
+    for (int round = 0; round < 4; round++) begin
+      line_t lines[$];
+      longint unsigned pages[$];
+      longint first;
+      if (round == 0) env.protect();
+      else begin
+        env.disable_protection();
+        env.load_keys();
+        env.enable_protection();
+      end
+      first = env.cycle;
+      for (int t = 0; t < subtrees - 1; t++)
+      pages.push_back(64'(t) * subtree + 64'(8 * (5 * round + t)));
+      foreach (pages[i]) begin
+        lines.push_back(cfg.page_line(pages[i], 3));
+        lines.push_back(cfg.page_line(pages[i] + 1, 3));
+      end
+      foreach (lines[i]) send(write_line(lines[i], any_id()), 32);
+      pressure(64'(subtrees - 1) * subtree + 64'(round), 600);
+      env.wait_idle();
+      foreach (pages[i]) begin
+        pairs++;
+        together += written_together(pages[i], pages[i] + 1, first, 300);
+      end
+      read_all(lines);
+      quiet_check($sformatf("round %0d", round));
+      all = lines;
+    end
+    $display("tree_wb_siblings_fresh: %0d of %0d sibling pairs written back within 300 cycles",
+             together, pairs);
+    env.check(together > 0, "siblings leave together", $sformatf("%0d of %0d pairs", together, pairs
+              ));
+    read_all(all);
+    check_no_fault("tree_wb_siblings_fresh");
+  endtask
+
+  // Level-1 nodes of the families seen in the eviction buffer while a child counter block is
+  // there too, sampled every four cycles until stop is set
+  int unsigned evict_meetings;
+  int unsigned node_evict_samples;
+
+  task sample_evictions(longint unsigned family_pages[$], ref bit stop);
+    while (!stop) begin
+      env.wait_cycles(4);
+      if (tree_view == null) continue;
+      foreach (family_pages[f]) begin
+        line_t node = cfg.path_line(1, family_pages[f]);
+        if (!tree_view.in_evict(node)) continue;
+        node_evict_samples++;
+        for (int c = 0; c < 8; c++)
+        if (tree_view.in_evict(cfg.child_line(1, family_pages[f] >> 3, c))) begin
+          evict_meetings++;
+          break;
+        end
+      end
+    end
+  endtask
+
+  // A dirty level-1 node waits in the eviction buffer while the walk of its dirty child needs it.
+  // Node and counter-block write-backs are held long, so that the buffer fills with both.
+  task tree_wb_dirty_parent_in_evict();
+    line_t lines[$];
+    longint unsigned families[$];
+    bit stop = 0;
+    env.protect();
+    for (int family = 0; family < 24; family++) begin
+      families.push_back(64'(family) * (cfg.pages() / 24) + 64'(8 * family));
+      family_lines(lines, families[family], 8, 1);
+    end
+    write_all(lines, 32);
+    env.mem.engine_write_extra = 500;
+    fork
+      sample_evictions(families, stop);
+      begin
+        for (int round = 0; round < 4; round++) begin
+          random_traffic(400, lines, 80, 32, 0);
+          pressure(cfg.pages() / 48 + 64'(round * 700), 300);
+        end
+        env.wait_idle();
+        stop = 1;
+      end
+    join
+    env.mem.engine_write_extra = 0;
+    $display(
+        "tree_wb_dirty_parent_in_evict: level-1 node in the eviction buffer in %0d samples, with a child there too in %0d, %0d node and child writes outstanding together",
+        node_evict_samples, evict_meetings, env.mem.family_overlaps);
+    env.check(evict_meetings > 0, "dirty parent waits under its child", $sformatf(
+              "%0d samples", evict_meetings));
+    quiet_check("after the held write-backs");
+    lines.shuffle();
+    read_all(lines);
+    quiet_check("after the reads");
+    check_no_fault("tree_wb_dirty_parent_in_evict");
+  endtask
+
+  // Level-1 nodes patched by the walks of their children while heavy pressure pushes them out.
+  // A node must never be valid on chip and in the eviction buffer at once, and the memory model
+  // checks that no walk reads a node whose newer copy is still on chip.
+  task tree_wb_no_fallback();
+    line_t lines[$];
+    longint unsigned families[$];
+    int unsigned two_versions = 0;
+    int unsigned dirty_samples = 0;
+    int unsigned node_writes = 0;
+    bit stop = 0;
+    env.protect();
+    for (int family = 0; family < 4; family++) begin
+      families.push_back(64'(family) * (cfg.pages() / 4) + 64'(8 * (family + 3)));
+      family_lines(lines, families[family], 8, 2);
+    end
+    write_all(lines, 32);
+    fork
+      while (!stop) begin
+        env.wait_cycles(1);
+        if (tree_view == null) continue;
+        foreach (families[f]) begin
+          line_t node = cfg.path_line(1, families[f]);
+          bit dirty;
+          line_data_t data;
+          bit on_chip = tree_view.get_line(node, dirty, data);
+          if (on_chip && tree_view.in_evict(node)) two_versions++;
+          if (on_chip && dirty) dirty_samples++;
+        end
+      end
+      begin
+        for (int round = 0; round < 6; round++) begin
+          fork
+            random_traffic(300, lines, 90, 16, 0);
+            pressure(64'(round * 500) + 17, 500, 16);
+          join
+        end
+        env.wait_idle();
+        stop = 1;
+      end
+    join
+    foreach (families[f])
+      if (env.mem.writebacks.exists(cfg.path_line(1, families[f])))
+        node_writes += env.mem.writebacks[cfg.path_line(1, families[f])];
+    $display(
+        "tree_wb_no_fallback: target nodes dirty on chip in %0d samples, written back %0d times, on chip and in the eviction buffer at once in %0d samples, %0d stale node reads",
+        dirty_samples, node_writes, two_versions, env.mem.stale_reads);
+    env.check(dirty_samples > 0 && node_writes >= 2, "patched nodes pushed out", $sformatf(
+              "%0d dirty samples, %0d write-backs", dirty_samples, node_writes));
+    env.check(two_versions == 0, "one version of each node", $sformatf(
+              "%0d samples with two", two_versions));
+    quiet_check("after the pressure");
+    lines.shuffle();
+    read_all(lines);
+    quiet_check("after the reads");
+    check_no_fault("tree_wb_no_fallback");
+  endtask
+
+  // Walks write nodes side by side, and the memory returns the Bs of engine writes in reverse
+  // order, four at a time
+  task tree_wb_write_ids();
+    line_t lines[$];
+    env.protect();
+    for (int family = 0; family < 32; family++)
+      family_lines(lines, 64'(family) * (cfg.pages() / 32) + 64'(8 * family), 2, 1);
+    write_all(lines, 32);
+    env.mem.reverse_b_group = 4;
+    for (int round = 0; round < 4; round++) begin
+      random_traffic(300, lines, 80, 32, 0);
+      pressure(64'(round * 800) + 5, 500);
+      quiet_check($sformatf("round %0d", round));
+    end
+    env.mem.reverse_b_group = 0;
+    $display(
+        "tree_wb_write_ids: up to %0d tree-engine writes outstanding, %0d groups of engine Bs reversed, %0d Bs moved",
+        env.mem.tree_writes_out_max, env.mem.b_groups_reversed, env.mem.b_reordered);
+    env.check(env.mem.tree_writes_out_max >= 4, "four node writes at once", $sformatf(
+              "at most %0d outstanding", env.mem.tree_writes_out_max));
+    env.check(env.mem.b_groups_reversed > 0, "Bs reversed", $sformatf(
+              "%0d groups", env.mem.b_groups_reversed));
+    lines.shuffle();
+    read_all(lines);
+    quiet_check("after the reads");
+    check_no_fault("tree_wb_write_ids");
+  endtask
+
+  // Replay
+
+  // Push everything but the target path out: writes over far pages, then clean reads of them
+  task push_out(longint unsigned first_page);
+    flush_metadata(int'(first_page), 700);
+    for (int i = 0; i < 500; i++)
+      send(read_line(cfg.region_line(64 * (int'(first_page) + i) + (i * 9) % 64), any_id()));
+    env.wait_idle();
+    env.wait_engine_quiet();
+  endtask
+
+  // An old version of a level-1 node that a walk wrote, replayed after the node has left the
+  // cache. A verify walk that reads it reports type 5 and answers its reads SLVERR. Then an update
+  // walk that reads it reports type 6 and enters the fail state.
+  task tree_wb_replay_written_node();
+    longint unsigned target = cfg.pages() / 2 + 64'(8 * 37);
+    line_t node = cfg.path_line(1, target);
+    longint unsigned thrash = cfg.pages() - cfg.pages() / cfg.level_nodes(int'(cfg.depth()) - 1);
+    line_data_t saved;
+    bit [31:0] status;
+    bit [31:0] info;
+    bit [39:0] addr;
+    bit found;
+    bit fetched = 0;
+    longint start;
+    int attempt;
+    env.protect();
+
+    // Two versions of the node in memory
+    send(write_line(cfg.page_line(target, 0), any_id()));
+    env.wait_idle();
+    push_out(thrash);
+    send(write_line(cfg.page_line(target + 1, 0), any_id()));
+    env.wait_idle();
+    push_out(thrash + 1000);
+    env.check(env.mem.writebacks.exists(node) && env.mem.writebacks[node] >= 2,
+              "node written twice", $sformatf(
+              "%0d write-backs of %h",
+              env.mem.writebacks.exists(
+                  node
+              ) ? env.mem.writebacks[node] : 0,
+              node
+              ));
+    quiet_check("before the replay");
+
+    // Verify walk meets the old version
+    saved = env.mem.peek(node);
+    env.check(env.mem.replay_node(1, target), "replay", $sformatf("older version of %h", node));
+    env.sb.fail_possible = 1;
+    env.sb.keep_log = 1;
+    env.sb.accepted_log.delete();
+    env.sb.must_fail[cfg.page_line(target+2, 5)] = 1;
+    start = env.cycle;
+    send(read_line(cfg.page_line(target, 0), any_id()));
+    send(read_line(cfg.page_line(target + 1, 0), any_id()));
+    send(read_line(cfg.page_line(target + 2, 5), any_id()));
+    env.wait_idle();
+    env.sb.must_fail.delete();
+    env.sb.keep_log = 0;
+    fetched = fills_since(node, start) > 0;
+    env.check(fetched, "verify walk read the node", $sformatf(
+              "%0d reads of %h", fills_since(node, start), node));
+    if (fetched) begin
+      bit [1:0] resp = read_response(cfg.page_line(target, 0), found);
+      env.check(found && resp == RESP_SLVERR, "waiting read", $sformatf("resp %0d", resp));
+      resp = read_response(cfg.page_line(target + 1, 0), found);
+      env.check(found && resp == RESP_SLVERR, "second waiting read", $sformatf("resp %0d", resp));
+      check_changed_fault(node, 1);
+    end
+    env.mem.poke(node, saved);
+    env.sb.fail_possible = 0;
+    send(read_line(cfg.page_line(target, 0), any_id()));
+    env.wait_idle();
+    check_no_fault("repaired node");
+
+    // Update walk meets the old version. A node still on chip when the counter block leaves is
+    // patched and written back later, so we replay again and retry until the walk reads it.
+    env.sb.fail_possible = 1;
+    fetched = 0;
+    for (attempt = 0; attempt < 6; attempt++) begin
+      send(write_line(cfg.page_line(target, 1 + attempt), any_id()));
+      env.wait_idle();
+      env.wait_engine_quiet();
+      if (!env.mem.replay_node(1, target)) env.mem.flip(node, 9'($urandom_range(511)));
+      start = env.cycle;
+      flush_metadata(int'(thrash) + 2000 + 700 * attempt);
+      fetched = fills_since(node, start) > 0;
+      env.read_status(status);
+      if (fetched || status[1:0] == 2'd2) break;
+    end
+    env.check(fetched && status[1:0] == 2'd2 && !status[2], "update walk fail state", $sformatf(
+              "node read %0d, STATUS %h after %0d attempts", fetched, status, attempt + 1));
+    env.sb.enter_fail();
+    take_fault(info, addr);
+    env.check(
+        info[0] && info[4:1] == 4'd6 && info[15:12] == 4'd1 && addr == {node, 6'b0},
+        "update walk fault", $sformatf(
+        "FAULT_INFO %h address %h, expected type 6 level 1 address %h", info, addr, {node, 6'b0}));
+    env.take_event(2, "FAIL");
+    send(read_line(cfg.page_line(target, 0), any_id()));
+    env.wait_idle();
+  endtask
+
+  // An old memory version of a level-1 node whose newer copy is dirty on chip is never used
+  task tree_wb_replay_dirty_on_chip();
+    longint unsigned target = cfg.pages() / 4 + 64'(8 * 21);
+    line_t node = cfg.path_line(1, target);
+    longint unsigned thrash = cfg.pages() - cfg.pages() / cfg.level_nodes(int'(cfg.depth()) - 1);
+    line_t lines[$];
+    bit dirty = 0;
+    bit replayed = 0;
+    line_data_t data;
+    int attempt;
+    env.protect();
+    family_lines(lines, target, 8, 1);
+
+    // Node written back twice, so that memory holds an older version
+    for (int round = 0; round < 2; round++) begin
+      write_all(lines);
+      push_out(thrash + 64'(1000 * round));
+    end
+
+    // Children written and pushed out until the node is dirty on chip
+    for (attempt = 0; attempt < 12 && !dirty; attempt++) begin
+      write_all(lines);
+      pressure(thrash + 64'(3000 + 200 * attempt), 120);
+      env.wait_idle();
+      env.wait_engine_quiet(50);
+      dirty = 0;
+      if (tree_view != null) void'(tree_view.get_line(node, dirty, data));
+    end
+    env.check(dirty, "node dirty on chip", $sformatf("after %0d attempts", attempt));
+    if (dirty) replayed = env.mem.replay_node(1, target) || env.mem.replay_node(1, target, 2);
+    env.check(replayed, "replay", $sformatf("older version of %h put back", node));
+
+    // Reads under the node work and raise nothing
+    lines.shuffle();
+    read_all(lines);
+    pressure(thrash + 64'(6000), 200);
+    env.wait_idle();
+    lines.shuffle();
+    read_all(lines);
+    check_no_fault("replayed copy unused");
+
+    // Once the node is written back again, the tree is consistent
+    push_out(thrash + 64'(7000));
+    if (tree_view != null) void'(tree_view.get_line(node, dirty, data));
+    if (dirty) push_out(thrash + 64'(9000));
+    quiet_check("after the node left");
+    read_all(lines);
+    check_no_fault("tree_wb_replay_dirty_on_chip");
+  endtask
+
+  // Full-line writes in address order over four times the data that a cache full of MAC lines
+  // covers, then the write share of the port and the node writes per counter-block write-back
+  task tree_write_stream();
+    // 256 MAC lines of the default cache cover 128 KiB of data
+    int unsigned lines_total = 8192;
+    int unsigned node_before;
+    int unsigned blocks_before;
+    int unsigned w_before;
+    int unsigned node_writes;
+    int unsigned block_writes;
+    longint first_w;
+    real share;
+    real per_block;
+    env.protect();
+    node_before = env.mem.node_writes();
+    blocks_before = env.mem.counter_block_writes();
+    w_before = env.sb.w_beats;
+    env.sb.first_w = -1;
+    for (int i = 0; i < int'(lines_total); i++) send(write_line(cfg.region_line(i), any_id()), 32);
+    env.wait_idle();
+    first_w = env.sb.first_w;
+    share   = real'(env.sb.w_beats - w_before) / real'(env.sb.last_w - first_w + 1);
+    quiet_check("after the stream");
+    node_writes = env.mem.node_writes() - node_before;
+    block_writes = env.mem.counter_block_writes() - blocks_before;
+    per_block = block_writes == 0 ? -1.0 : real'(node_writes) / real'(block_writes);
+    $display(
+        "tree_write_stream: %0d lines (%0d KiB), W beats %0.3f of the port's peak, %0d node writes for %0d counter-block write-backs, %0.2f per block",
+        lines_total, lines_total / 16, share, node_writes, block_writes, per_block);
+    env.check(block_writes > 0 && per_block < real'(cfg.depth()) - 1.0, "node writes per block",
+              $sformatf("%0.2f, below %0d", per_block, cfg.depth() - 1));
+    check_no_fault("tree_write_stream");
   endtask

@@ -132,6 +132,23 @@ module tb_top #(
     forever #5 clock_if.clk = ~clock_if.clk;
   end
 
+`ifdef BM_TB_TREE_VIEWS
+  // On-chip tree state for the consistency check, read through the views bound into the design
+  class bm_tb_design_tree_view extends bm_tb_tree_view;
+    virtual function bit get_line(line_t line, output bit dirty, output line_data_t data);
+      return u_dut.u_meta_cache.u_tb_meta_view.get_line(line, dirty, data);
+    endfunction
+
+    virtual function bit in_evict(line_t line);
+      return u_dut.u_meta_cache.u_tb_meta_view.in_evict(line);
+    endfunction
+
+    virtual function bit [63:0] root_entry(int k);
+      return u_dut.u_tree_engine.u_tb_tree_view.root_entry(k);
+    endfunction
+  endclass
+`endif
+
   initial begin
     bm_tb_env env;
     bm_tb_tests tests;
@@ -146,6 +163,12 @@ module tb_top #(
     $display("test %s, META_CACHE_KB %0d, NUM_READ_TRACKERS %0d", name, META_CACHE_KB,
              NUM_READ_TRACKERS);
 
+`ifdef BM_TB_TREE_VIEWS
+    begin
+      automatic bm_tb_design_tree_view view = new();
+      bm_tb_pkg::tree_view = view;
+    end
+`endif
     env   = new(clock_if, up_if, dn_if, apb_if, key_if);
     tests = new(env);
     void'($value$plusargs("MAX_CYCLES=%d", env.max_cycles));
