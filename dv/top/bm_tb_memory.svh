@@ -66,7 +66,7 @@ class bm_tb_memory;
   // With reverse_b_group set, the Bs of engine writes are held until that many are ready, or
   // until the oldest has waited reverse_b_wait cycles, and then offered newest first
   int unsigned reverse_b_group;
-  int unsigned reverse_b_wait = 400;
+  int unsigned reverse_b_wait = 150;
   bm_tb_mem_write b_release[$];
   int unsigned b_groups_reversed;
   int unsigned b_reordered;

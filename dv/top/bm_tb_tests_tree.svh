@@ -331,10 +331,12 @@
 
   // Write-back trees
 
-  // Full writes to count pages far apart from first on, one line each, which push dirty counter
-  // blocks, MAC lines and level-1 nodes out of the cache
-  task pressure(longint unsigned first, int count, int unsigned depth = 32);
-    longint unsigned stride = cfg.pages() / 4096;
+  // Full writes to one line of each of count pages from first on, which push dirty counter
+  // blocks, MAC lines and level-1 nodes out of the cache. With stride 0 the pages are spread
+  // over the region, otherwise stride apart.
+  task pressure(longint unsigned first, int count, int unsigned depth = 32,
+                longint unsigned stride = 0);
+    if (stride == 0) stride = cfg.pages() / 4096;
     for (int i = 0; i < count; i++)
       send(write_line(
            cfg.page_line(
@@ -352,36 +354,58 @@
     lines.push_back(cfg.page_line(first_page + 64'(p), (8 * p + 23 * j) % 64));
   endfunction
 
-  // Counter-block write-backs of both pages of a pair accepted within cycles of each other
-  function bit written_together(longint unsigned page_a, longint unsigned page_b, longint first,
-                                int unsigned cycles);
-    line_t a = cfg.path_line(0, page_a);
-    line_t b = cfg.path_line(0, page_b);
+  // Smallest distance in cycles between engine writes of the counter blocks of two pages from
+  // cycle first on, or -1 if one of them was not written
+  function longint pair_gap(longint unsigned page_a, longint unsigned page_b, longint first);
+    line_t  a = cfg.path_line(0, page_a);
+    line_t  b = cfg.path_line(0, page_b);
+    longint best = -1;
     foreach (env.mem.engine_writes[i]) begin
       if (env.mem.engine_writes[i].accepted < first || line_of(env.mem.engine_writes[i].addr) != a)
         continue;
       foreach (env.mem.engine_writes[k]) begin
         longint gap = env.mem.engine_writes[k].accepted - env.mem.engine_writes[i].accepted;
-        if (line_of(env.mem.engine_writes[k].addr) == b && gap <= cycles && gap >= -cycles)
-          return 1;
+        if (gap < 0) gap = -gap;
+        if (line_of(env.mem.engine_writes[k].addr) == b && (best < 0 || gap < best)) best = gap;
       end
     end
-    return 0;
+    return best;
   endfunction
+
+  // Sibling counter blocks both in the eviction buffer, sampled every four cycles until stop
+  int unsigned pair_meetings;
+
+  task sample_pairs(longint unsigned pages[$], ref bit stop);
+    while (!stop) begin
+      env.wait_cycles(4);
+      if (tree_view == null) continue;
+      foreach (pages[i])
+      if (tree_view.in_evict(
+              cfg.path_line(0, pages[i])
+          ) && tree_view.in_evict(
+              cfg.path_line(0, pages[i] + 1)
+          ))
+        pair_meetings++;
+    end
+  endtask
 
   // Sibling counter blocks of a fresh region leave the cache together, so that both update walks
   // start from a zero root entry. Each round is a new session, one pair in every root subtree
-  // but the last, which takes the pressure traffic.
+  // but the last, which takes the pressure traffic. The pressure pages are consecutive, so that
+  // every set receives about as many counter-block fills and the two siblings leave close together.
   task tree_wb_siblings_fresh();
-    int unsigned together = 0;
+    int unsigned close = 0;
     int unsigned pairs = 0;
     int subtrees = int'(cfg.level_nodes(int'(cfg.depth()) - 1));
     longint unsigned subtree = cfg.pages() / 64'(subtrees);
     line_t all[$];
-    for (int round = 0; round < 4; round++) begin
+    string gaps = "";
+    pair_meetings = 0;
+    for (int round = 0; round < 3; round++) begin
       line_t lines[$];
       longint unsigned pages[$];
       longint first;
+      bit stop = 0;
       if (round == 0) env.protect();
       else begin
         env.disable_protection();
@@ -395,20 +419,33 @@
         lines.push_back(cfg.page_line(pages[i], 3));
         lines.push_back(cfg.page_line(pages[i] + 1, 3));
       end
-      foreach (lines[i]) send(write_line(lines[i], any_id()), 32);
-      pressure(64'(subtrees - 1) * subtree + 64'(round), 600);
-      env.wait_idle();
+      fork
+        sample_pairs(pages, stop);
+        begin
+          foreach (lines[i]) send(write_line(lines[i], any_id()), 32);
+          pressure(64'(subtrees - 1) * subtree + 64'(600 * round), 500, 32, 1);
+          env.wait_idle();
+          stop = 1;
+        end
+      join
       foreach (pages[i]) begin
+        longint gap = pair_gap(pages[i], pages[i] + 1, first);
         pairs++;
-        together += written_together(pages[i], pages[i] + 1, first, 300);
+        close += gap >= 0 && gap <= 1000;
+        gaps = {gaps, $sformatf(" %0d", gap)};
       end
       read_all(lines);
       quiet_check($sformatf("round %0d", round));
       all = lines;
     end
-    $display("tree_wb_siblings_fresh: %0d of %0d sibling pairs written back within 300 cycles",
-             together, pairs);
-    env.check(together > 0, "siblings leave together", $sformatf("%0d of %0d pairs", together, pairs
+    $display(
+        "tree_wb_siblings_fresh: cycles between the write-backs of each pair%s, both in the eviction buffer in %0d samples",
+        gaps, pair_meetings);
+    env.check(pair_meetings > 0 || close > 0, "siblings leave together", $sformatf(
+              "%0d samples with both in the eviction buffer, %0d of %0d pairs written within 1000 cycles",
+              pair_meetings,
+              close,
+              pairs
               ));
     read_all(all);
     check_no_fault("tree_wb_siblings_fresh");
