@@ -346,6 +346,19 @@
            ), depth);
   endtask
 
+  // Full writes of data lines whose MAC lines are count lines 64 apart from first on, all on the
+  // same low six address bits as a node. The cache views place a line by the low bits of its
+  // address, so up to 16 KiB every one of these MAC lines lands in the node's set.
+  task set_pressure(line_t node, longint unsigned first, int count);
+    longint unsigned mac_first = 64'(cfg.mac_line(cfg.region_line(0)));
+    longint unsigned offset = (64'(node) - mac_first) % 64;
+    for (int k = 0; k < count; k++) begin
+      longint unsigned mac = (first + 64'(k)) * 64 + offset;
+      if (mac * 8 >= cfg.region_bytes() / 64) break;
+      send(write_line(cfg.region_line(int'(mac * 8 + 64'(k % 8))), any_id()), 16);
+    end
+  endtask
+
   // Pages of one family: eight siblings under level-1 node n of the root subtree's spread
   function void family_lines(ref line_t lines[$], input longint unsigned first_page,
                              input int pages, input int per_page);
@@ -543,7 +556,8 @@
         for (int round = 0; round < 6; round++) begin
           fork
             random_traffic(300, lines, 90, 16, 0);
-            pressure(64'(round * 500) + 17, 500, 16);
+            set_pressure(cfg.path_line(1, families[round%4]), 64'(round * 80), 80);
+            pressure(64'(round * 500) + 17, 300, 16);
           join
         end
         env.wait_idle();
