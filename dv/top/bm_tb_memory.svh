@@ -418,8 +418,8 @@ class bm_tb_memory;
     end
   endfunction
 
-  // A counter block or node is never read from memory while a newer copy is dirty on chip or
-  // waits in the eviction buffer. A write answered in this cycle or the one before may still
+  // The memory copy of a counter block or node is never read while the line has a copy on chip
+  // or waits in the eviction buffer. A write answered in this cycle or the one before may still
   // show in the buffer, because the view is one register behind the B.
   int unsigned stale_reads;
   longint write_done_cycle[line_t];
@@ -436,9 +436,10 @@ class bm_tb_memory;
       fail($sformatf(
            "engine read of line %h while its newer copy waits in the eviction buffer", line));
     end
-    if (tree_view.get_line(line, dirty, data) && dirty) begin
+    if (tree_view.get_line(line, dirty, data)) begin
       stale_reads++;
-      fail($sformatf("engine read of line %h while a dirty copy of it is on chip", line));
+      fail($sformatf("engine read of line %h while a copy of it is on chip, dirty %0d", line, dirty
+           ));
     end
   endfunction
 
