@@ -1,5 +1,6 @@
 -f rtl/bm_top.f
 +incdir+dv/top
++define+BM_TB_TREE_VIEWS
 dv/common/bm_crypto_pkg.sv
 dv/top/bm_tb_clock_if.sv
 dv/top/bm_tb_axi_if.sv
@@ -11,6 +12,7 @@ dv/top/bm_tb_pad_probe.sv
 dv/top/bm_tb_power_probe.sv
 dv/top/bm_tb_ram_probe.sv
 dv/top/bm_tb_meta_view.sv
+dv/top/bm_tb_tree_view.sv
 dv/checkers/bm_pad_engine_checker.sv
 dv/checkers/bm_pad_engine_bind.sv
 dv/checkers/bm_mac_engine_checker.sv
