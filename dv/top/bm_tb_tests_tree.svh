@@ -359,6 +359,16 @@
     end
   endtask
 
+  // Full write of a data line whose MAC line shares the low six address bits of a metadata line,
+  // the k-th such MAC line from the one of line index floor on
+  task set_write(line_t target, longint unsigned floor, int k);
+    longint unsigned mac_first = 64'(cfg.mac_line(cfg.region_line(0)));
+    longint unsigned offset = (64'(target) - mac_first) % 64;
+    longint unsigned mac = (floor / 512 + 64'(k)) * 64 + offset;
+    send(write_line(
+         cfg.region_line(int'((mac * 8) % (cfg.region_bytes() / 64) + 64'(k % 8))), any_id()), 32);
+  endtask
+
   // Pages of one family: eight siblings under level-1 node n of the root subtree's spread
   function void family_lines(ref line_t lines[$], input longint unsigned first_page,
                              input int pages, input int per_page);
@@ -404,8 +414,9 @@
 
   // Sibling counter blocks of a fresh region leave the cache together, so that both update walks
   // start from a zero root entry. Each round is a new session, one pair in every root subtree
-  // but the last, which takes the pressure traffic. The pressure pages are consecutive, so that
-  // every set receives about as many counter-block fills and the two siblings leave close together.
+  // but the last, which takes the pressure traffic. The pressure writes alternate between MAC
+  // lines in the set of one sibling and in the set of the other, so that both leave at about
+  // the same time.
   task tree_wb_siblings_fresh();
     int unsigned close = 0;
     int unsigned pairs = 0;
@@ -436,7 +447,11 @@
         sample_pairs(pages, stop);
         begin
           foreach (lines[i]) send(write_line(lines[i], any_id()), 32);
-          pressure(64'(subtrees - 1) * subtree + 64'(600 * round), 500, 32, 1);
+          for (int k = 0; k < 12; k++)
+          foreach (pages[i])
+          for (int sibling = 0; sibling < 2; sibling++)
+          set_write(cfg.path_line(0, pages[i] + 64'(sibling)), 64'(subtrees - 1) * subtree * 64,
+                    16 * round + k);
           env.wait_idle();
           stop = 1;
         end
