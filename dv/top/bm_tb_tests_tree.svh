@@ -359,14 +359,13 @@
     end
   endtask
 
-  // Full write of a data line whose MAC line shares the low six address bits of a metadata line,
-  // the k-th such MAC line from the one of line index floor on
+  // Full write to a page whose counter block shares the low six address bits of a metadata line,
+  // the k-th such page from page floor on
   task set_write(line_t target, longint unsigned floor, int k);
-    longint unsigned mac_first = 64'(cfg.mac_line(cfg.region_line(0)));
-    longint unsigned offset = (64'(target) - mac_first) % 64;
-    longint unsigned mac = (floor / 512 + 64'(k)) * 64 + offset;
-    send(write_line(
-         cfg.region_line(int'((mac * 8) % (cfg.region_bytes() / 64) + 64'(k % 8))), any_id()), 32);
+    longint unsigned ctr_first = 64'(cfg.path_line(0, 0));
+    longint unsigned offset = (64'(target) - ctr_first + 64'd1024 * 64 - floor % 64) % 64;
+    longint unsigned page = floor + offset + 64 * 64'(k);
+    send(write_line(cfg.page_line(page % cfg.pages(), (k * 13) % 64), any_id()), 32);
   endtask
 
   // Pages of one family: eight siblings under level-1 node n of the root subtree's spread
@@ -414,9 +413,9 @@
 
   // Sibling counter blocks of a fresh region leave the cache together, so that both update walks
   // start from a zero root entry. Each round is a new session, one pair in every root subtree
-  // but the last, which takes the pressure traffic. The pressure writes alternate between MAC
-  // lines in the set of one sibling and in the set of the other, so that both leave at about
-  // the same time.
+  // but the last, which takes the pressure traffic. The pressure writes alternate between pages
+  // whose counter blocks fall in the set of one sibling and in the set of the other, so that
+  // both leave at about the same time.
   task tree_wb_siblings_fresh();
     int unsigned close = 0;
     int unsigned pairs = 0;
@@ -437,8 +436,9 @@
         env.enable_protection();
       end
       first = env.cycle;
-      for (int t = 0; t < subtrees - 1; t++)
-      pages.push_back(64'(t) * subtree + 64'(8 * (5 * round + t)));
+      for (int t = 0; t < subtrees - 1; t++) begin
+        pages.push_back(64'(t) * subtree + 64'(8 * (5 * round + t)));
+      end
       foreach (pages[i]) begin
         lines.push_back(cfg.page_line(pages[i], 3));
         lines.push_back(cfg.page_line(pages[i] + 1, 3));
@@ -447,11 +447,14 @@
         sample_pairs(pages, stop);
         begin
           foreach (lines[i]) send(write_line(lines[i], any_id()), 32);
-          for (int k = 0; k < 12; k++)
-          foreach (pages[i])
-          for (int sibling = 0; sibling < 2; sibling++)
-          set_write(cfg.path_line(0, pages[i] + 64'(sibling)), 64'(subtrees - 1) * subtree * 64,
-                    16 * round + k);
+          for (int k = 0; k < 12; k++) begin
+            foreach (pages[i]) begin
+              for (int sibling = 0; sibling < 2; sibling++) begin
+                set_write(cfg.path_line(0, pages[i] + 64'(sibling)), 64'(subtrees - 1) * subtree,
+                          16 * round + k);
+              end
+            end
+          end
           env.wait_idle();
           stop = 1;
         end
