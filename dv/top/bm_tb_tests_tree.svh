@@ -523,6 +523,14 @@
         for (int round = 0; round < 4; round++) begin
           random_traffic(400, lines, 80, 32, 0);
           pressure(cfg.pages() / 48 + 64'(round * 700), 300);
+
+          // Counter blocks in the sets of the level-1 nodes and of their first children
+          for (int k = 0; k < 6; k++) begin
+            foreach (families[f]) begin
+              set_write(cfg.path_line(1, families[f]), cfg.pages() / 2, 8 * round + k);
+              set_write(cfg.path_line(0, families[f]), cfg.pages() / 2, 8 * round + k);
+            end
+          end
         end
         env.wait_idle();
         stop = 1;
