@@ -262,22 +262,23 @@ pin. An unpin releases the pin unchanged and answers without ``miss``.
 
 The update request carries ``cache_tree_update_level_o`` (0 for a counter
 block, 1 to 7 for a node) and ``cache_tree_update_entry_o`` (the eviction
-entry) beside its line. The offer may change from one cycle to the next while
-it is not taken, because a higher entry can arrive. The four rows of the
-accepted line follow on ``cache_tree_line_valid_o``. The tree engine returns
-the entry on ``tree_cache_update_entry_i`` with each
-``tree_cache_update_done_i`` pulse, with ``tree_cache_update_drop_i``
-asserted beside it when the line is to be dropped.
-``cache_tree_evict_free_o`` pulses for one cycle, one cycle after an eviction
-entry frees, which tells walks waiting on an outstanding line to probe again.
-The outstanding bit is taken when the probe is decided, a few cycles before
-its answer, so a walk counts the pulses from the cycle its probe is accepted.
-Node writes of the tree engine use downstream write indices 0 to 7 only. For
-the top-level testbench, ``dv/top/bm_tb_meta_view.sv`` is bound into the cache
-as ``u_tb_meta_view`` with the functions ``get_line(line_addr, dirty, data)``
-(1 when the line is valid and complete on chip) and ``in_evict(line_addr)``,
-and ``dv/top/bm_tb_tree_view.sv`` is bound into the tree engine as
-``u_tb_tree_view`` with ``root_entry(k)``.
+entry) beside its line. It has no urgency flag any more, because the tree
+engine gives update requests precedence whenever a slot is free. The offer may
+change from one cycle to the next while it is not taken, because a higher
+entry can arrive. The four rows of the accepted line follow on
+``cache_tree_line_valid_o``. The tree engine returns the entry on
+``tree_cache_update_entry_i`` with each ``tree_cache_update_done_i`` pulse,
+with ``tree_cache_update_drop_i`` asserted beside it when the line is to be
+dropped. ``cache_tree_evict_free_o`` pulses for one cycle, one cycle after an
+eviction entry frees, which tells walks waiting on an outstanding line to
+probe again. The outstanding bit is taken when the probe is decided, a few
+cycles before its answer, so a walk counts the pulses from the cycle its probe
+is accepted. Node writes of the tree engine use downstream write indices 0 to
+7 only. For the top-level testbench, ``dv/top/bm_tb_meta_view.sv`` is bound
+into the cache as ``u_tb_meta_view`` with the functions ``get_line(line_addr,
+dirty, data)`` (1 when the line is valid and complete on chip) and
+``in_evict(line_addr)``, and ``dv/top/bm_tb_tree_view.sv`` is bound into the
+tree engine as ``u_tb_tree_view`` with ``root_entry(k)``.
 
 The counter manager prefetches ahead of sequential streams. A request whose
 MAC line follows the previous request's is a stream step, and each step
@@ -531,7 +532,31 @@ eviction buffer at any time and share the node store's write port with
 memory beats, which have priority. They wait in a four-row queue, and the
 launcher accepts no update while the queue holds rows of the previous one.
 
-FIGURES_PLACEHOLDER
+The number of slots was measured with the top-level test ``random_region``
+(seed 51, 4,000 full-line reads and writes at random over a 64 MiB region,
+16 KiB cache, memory model with 110-cycle reads), once with the default four
+slots and once with eight (and eight pin registers in the cache), and the
+tree engine was synthesized alone with the synthesis script at the slow
+corner for both. With update walks running alone the same test reached 1.5%
+of the port.
+
+==========  ==================  ==================  =========  ============
+Walk slots  ``random_region``   Tree engine cells   Registers  Setup slack
+==========  ==================  ==================  =========  ============
+4           3.6% (442,874 cyc)  44,699              9,178      +41 ps
+8           5.3% (302,921 cyc)  80,897              16,173     +2 ps
+==========  ==================  ==================  =========  ============
+
+Eight slots give 47% more random throughput for 81% more cells, and the
+default stays at four. In
+the four-slot run a verify walk held its slot for 195 cycles on average (280
+at most), an update walk for 277 (464 at most), and a launch took 33 cycles
+from its first probe to the start of the walk. One update walk in five found
+its parent on chip and needed only the patch. These walk figures come from a
+probe of the slot states that was bound into the engine for that run and is
+not part of the testbench. The counter-hit latency test ``r12`` (seed 23)
+measures a p99 of 6 cycles, because verify walks no longer wait for update
+walks.
 
 Re-encryption sequencer
 -----------------------
