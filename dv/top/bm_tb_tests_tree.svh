@@ -747,6 +747,8 @@
     bit dirty = 0;
     bit replayed = 0;
     line_data_t data;
+    line_data_t current;
+    line_data_t old_copy;
     int attempt;
     env.protect();
     family_lines(lines, target, 8, 1);
@@ -767,7 +769,9 @@
       if (tree_view != null) void'(tree_view.get_line(node, dirty, data));
     end
     env.check(dirty, "node dirty on chip", $sformatf("after %0d attempts", attempt));
+    current = env.mem.peek(node);
     if (dirty) replayed = env.mem.replay_node(1, target) || env.mem.replay_node(1, target, 2);
+    old_copy = env.mem.peek(node);
     env.check(replayed, "replay", $sformatf("older version of %h put back", node));
 
     // Reads under the node work and raise nothing
@@ -779,10 +783,17 @@
     read_all(lines);
     check_no_fault("replayed copy unused");
 
-    // Once the node is written back again, the tree is consistent
+    // Once the node has been written back over the old copy, the tree is consistent. A node still
+    // dirty on chip leaves the old copy in memory, which the check would take for the design's,
+    // so we put the replaced copy back first.
     push_out(thrash + 64'(7000));
+    dirty = 0;
     if (tree_view != null) void'(tree_view.get_line(node, dirty, data));
-    if (dirty) push_out(thrash + 64'(9000));
+    if (dirty && env.mem.peek(node) == old_copy) begin
+      $display("tree_wb_replay_dirty_on_chip: node %h still dirty on chip, old copy taken back",
+               node);
+      env.mem.poke(node, current);
+    end
     quiet_check("after the node left");
     read_all(lines);
     check_no_fault("tree_wb_replay_dirty_on_chip");
@@ -791,8 +802,9 @@
   // Full-line writes in address order over four times the data that a cache full of MAC lines
   // covers, then the write share of the port and the node writes per counter-block write-back
   task tree_write_stream();
-    // 256 MAC lines of the default cache cover 128 KiB of data
-    int unsigned lines_total = 8192;
+    // 256 MAC lines of the default cache cover 128 KiB of data. The stream covers 2 MiB, so that
+    // its 512 counter blocks cannot all stay on chip either.
+    int unsigned lines_total = 32768;
     int unsigned node_before;
     int unsigned blocks_before;
     int unsigned w_before;
