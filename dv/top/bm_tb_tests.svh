@@ -1304,8 +1304,10 @@ class bm_tb_tests;
     return 1;
   endfunction
 
-  // Two engine reads of one level-1 node outstanding at once (two walks on one path), followed
-  // by the write-back of one of its counter blocks, counted over reads offered from cycle first
+  // A level-1 node read while an engine read of one of its counter blocks is outstanding (a walk
+  // on the path), followed by the write-back of one of its counter blocks (an update walk on the
+  // same path), counted over reads offered from cycle first. A node is read by one walk at a
+  // time, so the update walk waits for the read rather than reading the node beside it.
   function int unsigned path_meetings(longint first);
     int unsigned count = 0;
     bit counted[line_t];
@@ -1318,8 +1320,11 @@ class bm_tb_tests;
       if (r.offer < first || counted.exists(parent) || cfg.level_of(parent, node) != 1) continue;
       foreach (env.mem.engine_reads[k]) begin
         bm_tb_mem_read other = env.mem.engine_reads[k];
-        bit inside_read = other.offer >= r.offer && (r.last < 0 || other.offer <= r.last);
-        if (k != i && line_of(other.addr) == parent && inside_read) overlap = 1;
+        longint unsigned page;
+        bit child = cfg.level_of(line_of(other.addr), page) == 0 && page >> 3 == node;
+        bit inside_read = other.offer <= (r.last < 0 ? r.offer : r.last) &&
+            (other.last < 0 || other.last >= r.offer);
+        if (k != i && child && inside_read) overlap = 1;
       end
       foreach (env.mem.engine_writes[k]) begin
         longint unsigned page;
@@ -1633,7 +1638,7 @@ class bm_tb_tests;
     env.mem.engine_read_extra = 0;
     read_all(lines);
     $display(
-        "tree_walk_race: %0d times a level-1 node was fetched by two walks at once and one of its counter blocks written back",
+        "tree_walk_race: %0d times a level-1 node was fetched beside one of its counter blocks and a counter block under it written back",
         meetings);
     env.check(meetings >= 3, "eviction meets walk", $sformatf("%0d times", meetings));
     check_no_fault("tree_walk_race");
