@@ -1304,8 +1304,8 @@ class bm_tb_tests;
     return 1;
   endfunction
 
-  // A level-1 node read while an engine read of one of its counter blocks is outstanding (a walk
-  // on the path), followed by the write-back of one of its counter blocks (an update walk on the
+  // A level-1 node read during or up to 300 cycles after the start of an engine read of one of
+  // its counter blocks (a walk on the path), followed by the write-back of one of its counter blocks (an update walk on the
   // same path), counted over reads offered from cycle first. A node is read by one walk at a
   // time, so the update walk waits for the read rather than reading the node beside it.
   function int unsigned path_meetings(longint first);
@@ -1323,7 +1323,7 @@ class bm_tb_tests;
         longint unsigned page;
         bit child = cfg.level_of(line_of(other.addr), page) == 0 && page >> 3 == node;
         bit inside_read = other.offer <= (r.last < 0 ? r.offer : r.last) &&
-            (other.last < 0 || other.last >= r.offer);
+            other.offer + 300 >= r.offer;
         if (k != i && child && inside_read) overlap = 1;
       end
       foreach (env.mem.engine_writes[k]) begin
