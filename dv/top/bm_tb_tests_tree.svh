@@ -169,6 +169,7 @@
       first_page, sibling_page, cousin_page, late_page, late_cousin_page
     };
     bit settled = 1;
+    int unsigned expected;
     env.protect();
     settle_pages(pages);
     foreach (pages[i]) settled &= off_chip(pages[i]);
@@ -176,9 +177,17 @@
               "the five counter blocks written back and not read since");
 
     // Path on chip after one fill, then both nodes changed in memory
+    expected = live_levels(first_page);
     read_alone(first_page, start);
-    env.check(fetched_levels(first_page, start) == live_levels(first_page), "first fill", $sformatf(
-              "levels read%s", level_mask(fetched_levels(first_page, start))));
+    env.check(fetched_levels(first_page, start) == expected, "first fill", $sformatf(
+              "levels read%s, expected%s",
+              level_mask(
+                  fetched_levels(first_page, start)
+              ),
+              level_mask(
+                  expected
+              )
+              ));
     saved1 = env.mem.peek(level1);
     saved2 = env.mem.peek(level2);
     env.mem.flip(level1, 9'(448 + $urandom_range(63)));
