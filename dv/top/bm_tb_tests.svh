@@ -1305,8 +1305,10 @@ class bm_tb_tests;
     return 1;
   endfunction
 
-  // Two engine reads of one level-1 node outstanding at once (two walks on one path), followed
-  // by the write-back of one of its counter blocks, counted over reads offered from cycle first
+  // A level-1 node read during or up to 300 cycles after the start of an engine read of one of
+  // its counter blocks (a walk on the path), followed by the write-back of one of its counter blocks (an update walk on the
+  // same path), counted over reads offered from cycle first. A node is read by one walk at a
+  // time, so the update walk waits for the read rather than reading the node beside it.
   function int unsigned path_meetings(longint first);
     int unsigned count = 0;
     bit counted[line_t];
@@ -1319,8 +1321,11 @@ class bm_tb_tests;
       if (r.offer < first || counted.exists(parent) || cfg.level_of(parent, node) != 1) continue;
       foreach (env.mem.engine_reads[k]) begin
         bm_tb_mem_read other = env.mem.engine_reads[k];
-        bit inside_read = other.offer >= r.offer && (r.last < 0 || other.offer <= r.last);
-        if (k != i && line_of(other.addr) == parent && inside_read) overlap = 1;
+        longint unsigned page;
+        bit child = cfg.level_of(line_of(other.addr), page) == 0 && page >> 3 == node;
+        bit inside_read = other.offer <= (r.last < 0 ? r.offer : r.last) &&
+            other.offer + 300 >= r.offer;
+        if (k != i && child && inside_read) overlap = 1;
       end
       foreach (env.mem.engine_writes[k]) begin
         longint unsigned page;
@@ -1367,6 +1372,7 @@ class bm_tb_tests;
     random_traffic(600, {lines, spread}, 50, 32, 0);
     read_all(lines);
     env.wait_memory_quiet();
+    quiet_check("tree_depth spread");
 
     // Nodes on chip are not read again, and the top nodes serve every walk of their subtree. We
     // read only lines of the last root subtree for a while, which we take to push the first
@@ -1386,8 +1392,9 @@ class bm_tb_tests;
     $display("tree_depth: engine writes per level%s", level_counts(env.mem.level_writes));
     env.check(every_level(env.mem.level_reads), "walks on every level", level_counts(
               env.mem.level_reads));
-    env.check(every_level(env.mem.level_writes), "write-backs on every level", level_counts(
-              env.mem.level_writes));
+    env.check(env.mem.level_writes.exists(0) && env.mem.level_writes.exists(1),
+              "write-backs of counter blocks and level-1 nodes", level_counts(env.mem.level_writes
+              ));
     env.sb.check_entries(0);
     env.check(env.sb.entry_checks > 0, "tree entries", $sformatf(
               "%0d entries of written nodes matched their child", env.sb.entry_checks));
@@ -1420,6 +1427,7 @@ class bm_tb_tests;
     send(write_line(cfg.page_line(target - 1, 1), any_id()));
     env.wait_idle();
     flush_metadata(800);
+    quiet_check("tree_tamper path written");
     for (int level = 0; level < cfg.depth(); level++)
       env.check(env.mem.writebacks.exists(cfg.path_line(level, target)), "path in memory",
                 $sformatf("level %0d node %h written back", level, cfg.path_line(level, target)));
@@ -1495,6 +1503,7 @@ class bm_tb_tests;
     random_traffic(1500, lines, 70, 32, 0);
     env.wait_idle();
     env.mem.engine_write_extra = 0;
+    quiet_check("tree_r1 held write-backs");
     flush_metadata(int'(cfg.pages() / 24));
     lines.shuffle();
     read_all(lines);
@@ -1553,8 +1562,9 @@ class bm_tb_tests;
 
   // Review case R7: an update walk finds the parent of a dirty counter block corrupted in memory,
   // with FAIL_ON_TAMPER clear. Nothing but that walk reads the parent, so the fault must be
-  // type 6. A parent still on chip at the eviction is trusted and written through, which repairs
-  // memory, so we corrupt it again and retry until the walk has to fetch it.
+  // type 6. A parent still on chip at the eviction is trusted and patched there, and its own
+  // write-back later repairs memory, so we corrupt it again and retry until the walk has to fetch
+  // it.
   task tree_r7();
     longint unsigned target = cfg.pages() - 1;
     line_t parent = cfg.path_line(1, target);
@@ -1568,6 +1578,7 @@ class bm_tb_tests;
     send(write_line(cfg.page_line(target, 0), any_id()));
     env.wait_idle();
     flush_metadata(0);
+    quiet_check("tree_r7 before the corruption");
 
     env.sb.fail_possible = 1;
     for (attempt = 0; attempt < 8; attempt++) begin
@@ -1623,11 +1634,12 @@ class bm_tb_tests;
       random_traffic(300, lines, 50, 32, 0);
       flush_metadata(int'(cfg.pages() / 32) + 64 * round, 64);
       meetings += path_meetings(first);
+      quiet_check($sformatf("tree_walk_race round %0d", round));
     end
     env.mem.engine_read_extra = 0;
     read_all(lines);
     $display(
-        "tree_walk_race: %0d times a level-1 node was fetched by two walks at once and one of its counter blocks written back",
+        "tree_walk_race: %0d times a level-1 node was fetched beside one of its counter blocks and a counter block under it written back",
         meetings);
     env.check(meetings >= 3, "eviction meets walk", $sformatf("%0d times", meetings));
     check_no_fault("tree_walk_race");
@@ -1659,6 +1671,7 @@ class bm_tb_tests;
     write_all(region_lines);
     flush_metadata(2000);
     read_all(region_lines[0:15]);
+    quiet_check("tree_tamper_fail before the corruption");
 
     // Level 2 of the target corrupted, then the target and a burst of other traffic. Only the
     // update walk of the target's counter block touched its path, early in the flush, so we take
@@ -1884,7 +1897,14 @@ class bm_tb_tests;
       "random_region": random_region();
       "tree_cached_walk": tree_cached_walk();
       "tree_cached_tamper": tree_cached_tamper();
-      "tree_write_through": tree_write_through();
+      "tree_consistency": tree_consistency();
+      "tree_wb_siblings_fresh": tree_wb_siblings_fresh();
+      "tree_wb_dirty_parent_in_evict": tree_wb_dirty_parent_in_evict();
+      "tree_wb_no_fallback": tree_wb_no_fallback();
+      "tree_wb_write_ids": tree_wb_write_ids();
+      "tree_wb_replay_written_node": tree_wb_replay_written_node();
+      "tree_wb_replay_dirty_on_chip": tree_wb_replay_dirty_on_chip();
+      "tree_write_stream": tree_write_stream();
       "tree_random": tree_random();
       "ctr_fill_error": fill_error(0);
       "walk_fill_error": fill_error(1);
@@ -1910,6 +1930,7 @@ class bm_tb_tests;
     endcase
     env.wait_idle();
     env.wait_engine_quiet();
+    end_check(name);
     env.summary();
   endtask
 endclass
