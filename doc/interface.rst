@@ -345,9 +345,14 @@ Update walk
   rebuilds each of them with the new entry of the level below, writes them
   to memory and patches the new entry of the highest of them into the lowest
   ancestor on chip, which becomes dirty, or into the root. The line that left
-  the cache is written back after its walk. Rebuilt nodes may be kept on
-  chip, clean, under the rule of a verify walk, but only once their writes
-  have their responses and the patch is done.
+  the cache is written back after its walk. Rebuilt nodes are kept on chip,
+  clean, once their writes have their responses and the patch is done. A
+  rebuilt node takes a free way, or else the way that the cache's victim
+  choice gives, unless it is pinned. A dirty line in that way leaves through
+  the eviction buffer if the buffer has a free entry, and otherwise the node
+  is dropped. So in a stream of writes the level-1 node stays on chip after
+  the first walk under it, and later counter blocks under it cost one patch
+  each.
 
 A tree node is read by at most one walk at a time, and never while a write of
 that node is outstanding, so a walk always reads the newest version. Tampering
