@@ -105,6 +105,10 @@ PNR_JOBS ?= 1
 PNR_CORES ?= 2
 export PNR_CORES
 
+# The tracker is laid out at 8 read trackers, because the flat equivalence proof of the full
+# 32-tracker netlist gives no answer.
+PNR_PARAMS_bm_req_tracker ?= NUM_READ_TRACKERS=8
+
 .PHONY: $(addprefix pnr-,$(PNR_UNITS))
 
 pnr:
