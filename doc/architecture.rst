@@ -74,8 +74,9 @@ this case, and it is in the review table.
 
 A protected read with no dependency is chosen in its handshake cycle and
 loaded into the tracker's AR register, so it is offered to the memory port in
-the next cycle and reaches the downstream port one cycle later. Its counter lookup, its pads (only for the beats it returns) and
-its tag mask are requested while the data is in flight, and its stored tag
+the next cycle, which shows it on the downstream port in that same cycle.
+Its counter lookup, its pads (only for the beats it returns) and its tag mask
+are requested while the data is in flight, and its stored tag
 comes from its MAC line in the metadata cache. The ciphertext beats go into
 the read buffer and straight into the MAC multiplier. When everything but the
 data is in, the read is armed: in the cycle of its last downstream beat the
@@ -151,11 +152,10 @@ the configuration. The fail bit is the exception. It must stop new work in its
 first cycle, so it comes straight from control and only withholds valids. The
 arbitration of waiting data reads and the classification of new requests use
 a copy one cycle late, so a request that leaves in the first fail cycle is
-answered like any other request in flight at the fail. The price of the AR
-register is one cycle on every data read. The memory port registers the
-request once more before its own AR outputs, so with both registers the
-99th percentile of the counter-hit latency in the ``latency`` test is 7
-cycles, one over the target of 6.
+answered like any other request in flight at the fail. The memory port
+passes the AR register to its outputs without a second register, so a data
+read pays no cycle for it, and the 99th percentile of the counter-hit latency
+in the ``latency`` test is 6 cycles.
 
 The read data, pad and write buffers (with the old line, the old and new pads,
 the ciphertext and the strobes) are wiped after each flush. Control sends a
@@ -317,13 +317,19 @@ contents until they are overwritten.
 Memory port
 -----------
 
-``bm_mem_port`` owns the downstream AXI master. Its AR, AW and W outputs are
-registers. A tracker read goes straight into the AR register in the cycle
-after the upstream AR handshake. An engine read also goes straight in when
-the register is free and no tracker read wants it in that cycle, so a
-metadata fill leaves one cycle after the cache asks for it. Otherwise it
-waits in a staging register behind the tracker reads and gets a turn after
-at most three of them in a row.
+``bm_mem_port`` owns the downstream AXI master. Its AW and W outputs are
+registers. The AR outputs come through one mux whose select is the port's own
+AR register valid. While that register is empty, ``m_axi`` AR shows the
+tracker's AR output register, so a tracker read reaches the memory in the
+cycle after the upstream AR handshake and the tracker sees the memory's ready
+directly. The port's AR register holds engine reads only. An engine read goes
+straight in when the bus is free in the next cycle and no tracker read is
+waiting, so a metadata fill leaves one cycle after the cache asks for it.
+Otherwise it waits in a staging register behind the tracker reads and gets a
+turn after at most three of them in a row. An engine read is never loaded
+while a tracker read is shown and not yet taken, which keeps ``m_axi`` AR
+stable. Every ID, valid and last output comes from a register with a reset,
+so it is known from the first clock after reset.
 
 Upstream data traffic keeps its upstream ID downstream, so the memory keeps
 same-ID order for us. A per-ID linked list (``bm_id_queue``, a head and tail

@@ -1,9 +1,9 @@
-// Downstream AXI master shared by the request tracker and the engine's own sources. Tracker reads
-// go straight into the AR register. An engine read does too when no tracker read comes, and
-// otherwise waits in a staging register and takes the AR after three tracker reads in a row. R and
-// B of upstream traffic are steered to their tracker slot through per-ID queues, engine responses
-// by the source and index held in the ID, and W beats leave in downstream AW order, kept in a
-// small FIFO of AW owners.
+// Downstream AXI master shared by the request tracker and the engine's own sources. The tracker's
+// AR output register drives m_axi AR directly whenever the port's own AR register is empty, and the
+// engine reads go through that register, loaded when the tracker has nothing waiting or after three
+// tracker reads in a row. R and B of upstream traffic are steered to their tracker slot through
+// per-ID queues, engine responses by the source and index held in the ID, and W beats leave in
+// downstream AW order, kept in a small FIFO of AW owners.
 module bm_mem_port
   import bm_pkg::*;
 #(
@@ -169,14 +169,13 @@ module bm_mem_port
   logic eng_ar_turn;
 
   logic ar_free;
+  logic trk_ar_waiting;
   logic ar_take_trk;
   logic ar_take_eng;
   logic ar_fire;
+  logic m_axi_ar_fire;
   logic ar_valid_q;
   axi_cmd_t ar_cmd_q;
-  logic ar_data_q;
-  logic ar_pass_q;
-  logic [READ_INDEX_W-1:0] ar_slot_q;
   axi_cmd_t trk_ar_cmd;
   axi_cmd_t eng_ar_cmd;
 
@@ -194,7 +193,7 @@ module bm_mem_port
   );
 
   assign eng_ar_accept = eng_ar_arb_valid && !eng_ar_stage_valid_q;
-  assign eng_ar_direct = eng_ar_accept && ar_free && !trk_mem_ar_valid_i;
+  assign eng_ar_direct = eng_ar_accept && ar_free && !trk_ar_waiting;
   assign eng_ar_stage_load = eng_ar_accept && !eng_ar_direct;
   assign mem_eng_ar_ready_o = eng_ar_grant & {NUM_ENG_SRCS{!eng_ar_stage_valid_q}};
   assign eng_ar_cmd = engine_cmd(eng_ar_grant_index, eng_mem_ar_i[eng_ar_grant_index]);
@@ -226,8 +225,6 @@ module bm_mem_port
 
   assign eng_ar_turn = eng_ar_stage_valid_q && (trk_ar_streak_q == ENG_AR_TURN);
 
-  // The tracker's request comes combinationally from the upstream AR handshake, so it sees only
-  // a 2:1 select in front of the AR register.
   assign trk_ar_cmd = '{
           id: M_ID_W'(trk_mem_ar_i.id),
           addr: trk_mem_ar_i.addr,
@@ -240,45 +237,44 @@ module bm_mem_port
           qos: trk_mem_ar_i.qos
       };
 
-  assign ar_free = !ar_valid_q || m_axi_arready_i;
-  assign mem_trk_ar_ready_o = ar_free && !eng_ar_turn;
-  assign ar_take_trk = trk_mem_ar_valid_i && mem_trk_ar_ready_o;
-  assign ar_take_eng = ar_free && eng_ar_stage_valid_q && (eng_ar_turn || !trk_mem_ar_valid_i);
+  // The AR register holds engine reads only. While it is empty, m_axi AR shows the tracker's own
+  // output register through one mux, so a tracker read costs no cycle here. An engine read is
+  // loaded only when the bus is free in the next cycle, which keeps a shown tracker read stable.
+  assign ar_take_trk = trk_mem_ar_valid_i && !ar_valid_q && m_axi_arready_i;
+  assign mem_trk_ar_ready_o = !ar_valid_q && m_axi_arready_i;
   assign ar_fire = ar_valid_q && m_axi_arready_i;
+  assign m_axi_ar_fire = ar_fire || ar_take_trk;
+  assign ar_free = ar_valid_q ? m_axi_arready_i : (!trk_mem_ar_valid_i || m_axi_arready_i);
+  assign trk_ar_waiting = trk_mem_ar_valid_i && !ar_take_trk;
+  assign ar_take_eng = ar_free && eng_ar_stage_valid_q && (eng_ar_turn || !trk_ar_waiting);
 
-  // AR register
+  // AR register, reset in full so that the ID is known from the first cycle
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
-    end else if (ar_take_trk || ar_take_eng || eng_ar_direct || ar_fire) begin
-      ar_valid_q <= ar_take_trk || ar_take_eng || eng_ar_direct;
+    end else if (ar_take_eng || eng_ar_direct || ar_fire) begin
+      ar_valid_q <= ar_take_eng || eng_ar_direct;
     end
   end
 
-  always_ff @(posedge clk_gated) begin
-    if (ar_take_trk) begin
-      ar_cmd_q  <= trk_ar_cmd;
-      ar_data_q <= 1'b1;
-      ar_pass_q <= trk_mem_ar_i.pass;
-      ar_slot_q <= read_index_of(trk_mem_ar_i.slot);
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_cmd_q <= '0;
     end else if (ar_take_eng || eng_ar_direct) begin
-      ar_cmd_q  <= eng_ar_stage_valid_q ? eng_ar_stage_cmd_q : eng_ar_cmd;
-      ar_data_q <= 1'b0;
-      ar_pass_q <= 1'b0;
-      ar_slot_q <= '0;
+      ar_cmd_q <= eng_ar_stage_valid_q ? eng_ar_stage_cmd_q : eng_ar_cmd;
     end
   end
 
-  assign m_axi_arvalid_o = ar_valid_q;
-  assign m_axi_arid_o = ar_cmd_q.id;
-  assign m_axi_araddr_o = ar_cmd_q.addr;
-  assign m_axi_arlen_o = ar_cmd_q.len;
-  assign m_axi_arsize_o = ar_cmd_q.size;
-  assign m_axi_arburst_o = ar_cmd_q.burst;
-  assign m_axi_arlock_o = ar_cmd_q.lock;
-  assign m_axi_arcache_o = ar_cmd_q.cache;
-  assign m_axi_arprot_o = ar_cmd_q.prot;
-  assign m_axi_arqos_o = ar_cmd_q.qos;
+  assign m_axi_arvalid_o = ar_valid_q || trk_mem_ar_valid_i;
+  assign m_axi_arid_o = ar_valid_q ? ar_cmd_q.id : trk_ar_cmd.id;
+  assign m_axi_araddr_o = ar_valid_q ? ar_cmd_q.addr : trk_ar_cmd.addr;
+  assign m_axi_arlen_o = ar_valid_q ? ar_cmd_q.len : trk_ar_cmd.len;
+  assign m_axi_arsize_o = ar_valid_q ? ar_cmd_q.size : trk_ar_cmd.size;
+  assign m_axi_arburst_o = ar_valid_q ? ar_cmd_q.burst : trk_ar_cmd.burst;
+  assign m_axi_arlock_o = ar_valid_q ? ar_cmd_q.lock : trk_ar_cmd.lock;
+  assign m_axi_arcache_o = ar_valid_q ? ar_cmd_q.cache : trk_ar_cmd.cache;
+  assign m_axi_arprot_o = ar_valid_q ? ar_cmd_q.prot : trk_ar_cmd.prot;
+  assign m_axi_arqos_o = ar_valid_q ? ar_cmd_q.qos : trk_ar_cmd.qos;
 
   // R channel
 
@@ -298,10 +294,10 @@ module bm_mem_port
   ) u_rd_queue (
       .clk_i       (clk_gated),
       .rst_ni      (rst_ni),
-      .push_i      (ar_fire && ar_data_q),
-      .push_id_i   (ar_cmd_q.id[S_ID_W-1:0]),
-      .push_slot_i (ar_slot_q),
-      .push_flag_i (ar_pass_q),
+      .push_i      (ar_take_trk),
+      .push_id_i   (trk_mem_ar_i.id[S_ID_W-1:0]),
+      .push_slot_i (read_index_of(trk_mem_ar_i.slot)),
+      .push_flag_i (trk_mem_ar_i.pass),
       .lookup_id_i (m_axi_rid_i[S_ID_W-1:0]),
       .pop_i       (r_data_last),
       .head_valid_o(rd_head_valid),
@@ -329,8 +325,8 @@ module bm_mem_port
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_outstanding_q <= '0;
-    end else if (ar_fire || (r_fire && m_axi_rlast_i)) begin
-      rd_outstanding_q <= rd_outstanding_q + READ_OUT_W'(ar_fire)
+    end else if (m_axi_ar_fire || (r_fire && m_axi_rlast_i)) begin
+      rd_outstanding_q <= rd_outstanding_q + READ_OUT_W'(m_axi_ar_fire)
           - READ_OUT_W'(r_fire && m_axi_rlast_i);
     end
   end
@@ -420,7 +416,7 @@ module bm_mem_port
     end
   end
 
-  // AW register
+  // AW register, reset in full so that the ID is known from the first cycle
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
@@ -429,9 +425,16 @@ module bm_mem_port
     end
   end
 
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_cmd_q <= '0;
+    end else if (aw_take) begin
+      aw_cmd_q <= aw_next_cmd;
+    end
+  end
+
   always_ff @(posedge clk_gated) begin
     if (aw_take) begin
-      aw_cmd_q  <= aw_next_cmd;
       aw_data_q <= (aw_grant_index == '0);
       aw_slot_q <= trk_mem_aw_i.slot;
     end

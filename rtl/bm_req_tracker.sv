@@ -550,8 +550,9 @@ module bm_req_tracker
   assign trk_mac_tag_o = tag_valid[SIDE_READ] ? tag_value[SIDE_READ] : tag_value[SIDE_WRITE];
 
   // Data reads: the read side's fast path first, then old-line reads of partial writes. Both
-  // leave through one output register, so the upstream AR reaches the memory port a cycle after
-  // its handshake and no path runs from a port of the unit to another.
+  // leave through one output register, which the memory port passes to m_axi AR whenever its own
+  // AR register is empty. The upstream AR then reaches m_axi a cycle after its handshake, and no
+  // path runs from a port of the unit to another.
   logic   ar_out_load;
   logic   ar_out_data_load;
   logic   ar_out_valid_q;
@@ -569,8 +570,11 @@ module bm_req_tracker
     end
   end
 
-  always_ff @(posedge clk_gated) begin
-    if (ar_out_data_load) begin
+  // Reset in full because the memory port shows this register on m_axi AR, ID included
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_out_q <= '0;
+    end else if (ar_out_data_load) begin
       ar_out_q <= rd_ar_offer ? rd_ar : wr_ar;
     end
   end

@@ -328,7 +328,7 @@ module bm_mem_port_checker
   // Tracker fast path and engine turns
   a_ar_fast_path :
   assert property (trk_mem_ar_valid_i && mem_trk_ar_ready_o
-      |=> m_axi_arvalid_o && {
+      |-> m_axi_arvalid_o && m_axi_arready_i && {
       m_axi_arid_o,
       m_axi_araddr_o,
       m_axi_arlen_o,
@@ -338,25 +338,31 @@ module bm_mem_port_checker
       m_axi_arcache_o,
       m_axi_arprot_o,
       m_axi_arqos_o
-  } == $past(
-      {
-        M_ID_W'(trk_mem_ar_i.id),
-        trk_mem_ar_i.addr,
-        trk_mem_ar_i.len,
-        trk_mem_ar_i.size,
-        trk_mem_ar_i.burst,
-        trk_mem_ar_i.lock,
-        trk_mem_ar_i.cache,
-        trk_mem_ar_i.prot,
-        trk_mem_ar_i.qos
-      }
-  ));
+  } == {
+      M_ID_W'(trk_mem_ar_i.id),
+      trk_mem_ar_i.addr,
+      trk_mem_ar_i.len,
+      trk_mem_ar_i.size,
+      trk_mem_ar_i.burst,
+      trk_mem_ar_i.lock,
+      trk_mem_ar_i.cache,
+      trk_mem_ar_i.prot,
+      trk_mem_ar_i.qos
+  });
 
   a_ar_ready_when_free :
-  assert property ((!m_axi_arvalid_o || m_axi_arready_i) && !eng_ar_turn |-> mem_trk_ar_ready_o);
+  assert property (m_axi_arready_i && !(m_axi_arvalid_o && m_axi_arid_o[M_ID_W-1])
+      |-> mem_trk_ar_ready_o);
+
+  a_ar_ready_only_with_port :
+  assert property (mem_trk_ar_ready_o |-> m_axi_arready_i);
 
   a_engine_turn_bound :
-  assert property (eng_ar_stage_valid_q && ar_take_trk |-> trk_ar_streak_q < 2'd3);
+  assert property (eng_ar_stage_valid_q && ar_take_trk |-> trk_ar_streak_q < 2'd3 || ar_take_eng);
+
+  a_engine_waits_for_shown_read :
+  assert property (trk_mem_ar_valid_i && !m_axi_arready_i && !m_axi_arid_o[M_ID_W-1]
+      |-> !ar_take_eng && !eng_ar_direct);
 
   // Unit clock gate
   localparam int unsigned IDLE_CYCLES = 16;
@@ -402,6 +408,9 @@ module bm_mem_port_checker
   // Cover points
   c_engine_turn :
   cover property (eng_ar_turn && trk_mem_ar_valid_i);
+
+  c_engine_turn_after_tracker_read :
+  cover property (ar_take_trk && ar_take_eng);
 
   c_pass_beat_stalled :
   cover property (m_axi_rvalid_i && r_data && rd_head_pass && !m_axi_rready_o);

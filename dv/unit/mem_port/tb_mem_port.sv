@@ -272,8 +272,6 @@ module tb_mem_port #(
   int unsigned eng_w_beat[NUM_ENG_SRCS];
   int unsigned eng_outstanding;
 
-  bit fast_expected;
-  dn_ar_t fast_req;
   bit first_access_checked;
   int unsigned engine_turns;
   int unsigned max_engine_wait;
@@ -390,7 +388,6 @@ module tb_mem_port #(
       eng_w_beat[s] = 0;
     end
     eng_outstanding = 0;
-    fast_expected   = 0;
   endtask
 
   // Observe and drive, once per clock
@@ -429,13 +426,14 @@ module tb_mem_port #(
     end else begin
       observe_fast_path();
       observe_idle();
+      // A tracker read reaches m_axi in its own handshake cycle, so it is recorded first
+      drive_trk_ar();
       observe_downstream_ar();
       observe_downstream_aw();
       observe_data_r();
       observe_trk_b();
       observe_engine_r();
       observe_engine_b();
-      drive_trk_ar();
       drive_trk_aw();
       drive_trk_w();
       drive_engines();
@@ -446,21 +444,15 @@ module tb_mem_port #(
   end
 
   task automatic observe_fast_path();
-    if (fast_expected) begin
+    if (trk_ar_valid && trk_ar_ready) begin
       check(CHECK_FAST_PATH,
-            m_axi_arvalid && m_axi_arid == M_ID_W'(fast_req.id)
-            && m_axi_araddr == fast_req.addr && m_axi_arlen == fast_req.len,
-            $sformatf("AR of slot %0d not on m_axi the cycle after its handshake", fast_req.slot));
-      fast_expected = 0;
-    end
-    if (trk_ar_valid && (!m_axi_arvalid || m_axi_arready)) begin
-      if (trk_ar_ready) begin
-        check(CHECK_FAST_PATH, 1'b1, "");
-      end else begin
-        check(CHECK_ENGINE_TURN, dut.eng_ar_turn,
-              "tracker AR refused with the AR register free and no engine turn due");
-        engine_turns++;
-      end
+            m_axi_arvalid && m_axi_arready && m_axi_arid == M_ID_W'(trk_ar.id)
+            && m_axi_araddr == trk_ar.addr && m_axi_arlen == trk_ar.len,
+            $sformatf("AR of slot %0d not on m_axi in its handshake cycle", trk_ar.slot));
+    end else if (trk_ar_valid && m_axi_arready) begin
+      check(CHECK_ENGINE_TURN, m_axi_arvalid && m_axi_arid[M_ID_W-1],
+            "tracker AR refused with the port ready and no engine read on m_axi");
+      engine_turns++;
     end
   endtask
 
@@ -637,14 +629,12 @@ module tb_mem_port #(
       read_slots[trk_ar.slot].beat = 0;
       read_order[trk_ar.id].push_back(trk_ar.slot);
       trk_ar_sent.push_back(trk_ar);
-      fast_expected = 1;
-      fast_req = trk_ar;
-      if (first_access_checked) begin
-        check(CHECK_RESET, 1'b1, "");
-        first_access_checked = 0;
-      end
-    end else if (first_access_checked) begin
-      check(CHECK_RESET, 0, "AR in the first cycle after reset was not taken");
+    end
+    if (first_access_checked) begin
+      check(CHECK_RESET,
+            m_axi_arvalid && m_axi_arid == M_ID_W'(trk_ar.id)
+            && m_axi_araddr == trk_ar.addr && trk_ar_ready == m_axi_arready,
+            "AR in the first cycle after reset was not offered on m_axi");
       first_access_checked = 0;
     end
     if (!trk_ar_valid || trk_ar_ready) begin
