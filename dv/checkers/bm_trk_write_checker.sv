@@ -5,7 +5,7 @@ module bm_trk_write_checker
 (
     input logic                                   clk_i,
     input logic                                   rst_ni,
-    input cfg_t                                   cfg_i,
+    input trk_cfg_t                               cfg_i,
     input logic                                   wr_alloc_valid_i,
     input logic          [      WRITE_SLOT_W-1:0] wr_alloc_slot_i,
     input trk_req_t                               wr_alloc_req_i,
