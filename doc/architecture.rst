@@ -152,8 +152,12 @@ the configuration. The fail bit is the exception. It must stop new work in its
 first cycle, so it comes straight from control and only withholds valids. The
 arbitration of waiting data reads and the classification of new requests use
 a copy one cycle late, so a request that leaves in the first fail cycle is
-answered like any other request in flight at the fail. The memory port
-passes the AR register to its outputs without a second register, so a data
+answered like any other request in flight at the fail. Pad and mask requests
+that already wait in an output register when the fail state starts are
+withdrawn a cycle later, because the pad and MAC engines take nothing more
+until new keys are loaded, and a request left waiting would keep the unit's
+clock running through the whole fail state. No tracker waits for a pad or a
+mask in the fail state. The memory port passes the AR register to its outputs without a second register, so a data
 read pays no cycle for it, and the 99th percentile of the counter-hit latency
 in the ``latency`` test is 6 cycles.
 

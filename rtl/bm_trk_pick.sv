@@ -8,6 +8,7 @@ module bm_trk_pick #(
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  logic                            drop_i,
     input  logic [NUM_SLOTS-1:0]            req_i,
     input  logic [NUM_SLOTS-1:0][WIDTH-1:0] payload_i,
     output logic [NUM_SLOTS-1:0]            take_o,
@@ -39,13 +40,14 @@ module bm_trk_pick #(
   );
 
   assign out_free = !out_valid_q || out_ready_i;
-  assign load = grant_valid && out_free;
+  assign load = grant_valid && out_free && !drop_i;
   assign take_o = grant & {NUM_SLOTS{load}};
 
+  // A dropped request is withdrawn, for a consumer that takes nothing more
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-    end else if (load || (out_valid_q && out_ready_i)) begin
+    end else if (load || (out_valid_q && (out_ready_i || drop_i))) begin
       out_valid_q <= load;
     end
   end

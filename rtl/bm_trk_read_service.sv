@@ -78,6 +78,7 @@ module bm_trk_read_service
   ) u_ctr_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .drop_i       (1'b0),
       .req_i        (ctr_want_i),
       .payload_i    (ctr_payload),
       .take_o       (ctr_take_o),
@@ -99,6 +100,7 @@ module bm_trk_read_service
   ) u_tag_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .drop_i       (1'b0),
       .req_i        (tag_want_i),
       .payload_i    (line_i),
       .take_o       (tag_take_o),
@@ -189,6 +191,7 @@ module bm_trk_read_service
   ) u_reopen_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .drop_i       (1'b0),
       .req_i        (open_want_i),
       .payload_i    (reopen_payload),
       .take_o       (unused_reopen_take),
@@ -222,6 +225,7 @@ module bm_trk_read_service
   ) u_mask_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .drop_i       (cfg_i.fail_held),
       .req_i        (mask_want_i),
       .payload_i    (mask_payload),
       .take_o       (mask_take_o),
@@ -254,6 +258,7 @@ module bm_trk_read_service
   ) u_pad_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .drop_i       (cfg_i.fail_held),
       .req_i        (pad_want_i),
       .payload_i    (pad_payload),
       .take_o       (pad_take_o),
@@ -271,7 +276,6 @@ module bm_trk_read_service
     unused_reopen_take,
     unused_reopen_slot,
     cfg_i.fail,
-    cfg_i.fail_held,
     cfg_i.protect,
     cfg_i.region_base,
     cfg_i.region_mask,

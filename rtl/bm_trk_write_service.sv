@@ -217,6 +217,7 @@ module bm_trk_write_service
   ) u_ctr_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .drop_i       (1'b0),
       .req_i        (ctr_want_i),
       .payload_i    (ctr_payload),
       .take_o       (ctr_take_o),
@@ -235,6 +236,7 @@ module bm_trk_write_service
   ) u_pad_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .drop_i       (cfg_i.fail_held),
       .req_i        (pad_want_i),
       .payload_i    (pad_payload),
       .take_o       (pad_take_o),
@@ -254,6 +256,7 @@ module bm_trk_write_service
   ) u_open_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .drop_i       (1'b0),
       .req_i        (open_want_i),
       .payload_i    (open_payload),
       .take_o       (open_take_o),
@@ -269,6 +272,7 @@ module bm_trk_write_service
   ) u_mask_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .drop_i       (cfg_i.fail_held),
       .req_i        (mask_want_i),
       .payload_i    (mask_payload),
       .take_o       (mask_take_o),
@@ -287,6 +291,7 @@ module bm_trk_write_service
   ) u_ar_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .drop_i       (1'b0),
       .req_i        (ar_want_i),
       .payload_i    (ar_payload),
       .take_o       (ar_take_o),
@@ -305,6 +310,7 @@ module bm_trk_write_service
   ) u_aw_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .drop_i       (1'b0),
       .req_i        (aw_want_i),
       .payload_i    (aw_payload),
       .take_o       (aw_take_o),
@@ -325,6 +331,7 @@ module bm_trk_write_service
   ) u_b_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .drop_i       (1'b0),
       .req_i        (b_want_i),
       .payload_i    (b_payload),
       .take_o       (b_take_o),
@@ -355,6 +362,7 @@ module bm_trk_write_service
   ) u_cache_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .drop_i       (1'b0),
       .req_i        (cache_want_i),
       .payload_i    (cache_payload),
       .take_o       (cache_take_o),
@@ -453,6 +461,7 @@ module bm_trk_write_service
   ) u_job_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .drop_i       (1'b0),
       .req_i        (job_want_i),
       .payload_i    (job_payload),
       .take_o       (job_take_o),

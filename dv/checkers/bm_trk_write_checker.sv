@@ -253,9 +253,11 @@ module bm_trk_write_checker
   ))
   else $error("counter request dropped or changed");
 
+  // Pad and mask requests are withdrawn a cycle into the fail state, since the engines that take
+  // them stop there
   a_pad_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_pad_valid_o && !pad_wr_ready_i |=> wr_pad_valid_o && $stable(
+      wr_pad_valid_o && !pad_wr_ready_i && !cfg_i.fail_held |=> wr_pad_valid_o && $stable(
       wr_pad_req_o
   ))
   else $error("pad request dropped or changed");
@@ -270,7 +272,7 @@ module bm_trk_write_checker
 
   a_mask_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_mac_mask_valid_o && !mac_wr_mask_ready_i |=> wr_mac_mask_valid_o
+      wr_mac_mask_valid_o && !mac_wr_mask_ready_i && !cfg_i.fail_held |=> wr_mac_mask_valid_o
       && $stable(
       wr_mac_mask_o
   ))
