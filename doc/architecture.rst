@@ -159,7 +159,11 @@ until new keys are loaded, and a request left waiting would keep the unit's
 clock running through the whole fail state. No tracker waits for a pad or a
 mask in the fail state. The memory port passes the AR register to its outputs without a second register, so a data
 read pays no cycle for it, and the 99th percentile of the counter-hit latency
-in the ``latency`` test is 6 cycles.
+in the ``latency`` test is 6 cycles. Old-line reads of partial writes wait in
+an output register of their own, which is refilled only once it is empty, so
+two of them leave at least two cycles apart. That register's ready follows the
+read side's AR offer, and refilling it only when empty keeps the offer off the
+write trackers' state registers.
 
 The read data, pad and write buffers (with the old line, the old and new pads,
 the ciphertext and the strobes) are wiped after each flush. Control sends a

@@ -4,6 +4,7 @@ module bm_trk_pick #(
     parameter  int unsigned WIDTH         = 8,
     // reset the payload register too, for a request that leaves the block
     parameter  bit          RESET_PAYLOAD = 1'b0,
+    parameter  bit          LOAD_EMPTY    = 1'b0,
     localparam int unsigned SLOT_W        = $clog2(NUM_SLOTS)
 ) (
     input  logic                            clk_i,
@@ -39,7 +40,9 @@ module bm_trk_pick #(
       .grant_valid_o(grant_valid)
   );
 
-  assign out_free = !out_valid_q || out_ready_i;
+  // With LOAD_EMPTY the register is refilled only once it is empty, which takes the consumer's
+  // ready off the take outputs at the price of a gap between two requests
+  assign out_free = !out_valid_q || (out_ready_i && !LOAD_EMPTY);
   assign load = grant_valid && out_free && !drop_i;
   assign take_o = grant & {NUM_SLOTS{load}};
 

@@ -282,12 +282,14 @@ module bm_trk_write_service
       .out_ready_i  (mac_wr_mask_ready_i)
   );
 
-  // Old-line reads
+  // Old-line reads. Their ready follows the read side's AR offer, so the register is refilled
+  // only when empty to keep the read arbitration off the slots' state registers.
   logic [SLOT_W-1:0] unused_ar_slot;
 
   bm_trk_pick #(
-      .NUM_SLOTS(SLOTS),
-      .WIDTH    ($bits(dn_ar_t))
+      .NUM_SLOTS (SLOTS),
+      .WIDTH     ($bits(dn_ar_t)),
+      .LOAD_EMPTY(1'b1)
   ) u_ar_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -386,13 +386,21 @@ module bm_trk_write_slot
     if (!rst_ni) begin
       state_q <= SLOT_FREE;
       flags_q <= '0;
-      resp_q  <= AXI_RESP_OKAY;
       zero_q  <= 1'b0;
-    end else if (slot_event || state_d != state_q || flags_d != flags_q || resp_d != resp_q) begin
+    end else if (slot_event || state_d != state_q || flags_d != flags_q) begin
       state_q <= state_d;
       flags_q <= flags_d;
-      resp_q  <= resp_d;
       zero_q  <= zero_d;
+    end
+  end
+
+  // The response code has an enable of its own, which keeps the fail bit from control off the
+  // enable of the state registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_q <= AXI_RESP_OKAY;
+    end else if (resp_d != resp_q) begin
+      resp_q <= resp_d;
     end
   end
 
