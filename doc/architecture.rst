@@ -336,7 +336,7 @@ waiting, so a metadata fill leaves one cycle after the cache asks for it.
 Otherwise it waits in a staging register behind the tracker reads and gets a
 turn after at most three of them in a row. An engine read is never loaded
 while a tracker read is shown and not yet taken, which keeps ``m_axi`` AR
-stable. Every ID, valid and last output comes from a register with a reset,
+stable. Every ID, valid and last output comes from registers with a reset,
 so it is known from the first clock after reset.
 
 Upstream data traffic keeps its upstream ID downstream, so the memory keeps
