@@ -4,10 +4,12 @@ module bm_trk_pick #(
     parameter  int unsigned WIDTH         = 8,
     // reset the payload register too, for a request that leaves the block
     parameter  bit          RESET_PAYLOAD = 1'b0,
+    parameter  bit          LOAD_EMPTY    = 1'b0,
     localparam int unsigned SLOT_W        = $clog2(NUM_SLOTS)
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  logic                            drop_i,
     input  logic [NUM_SLOTS-1:0]            req_i,
     input  logic [NUM_SLOTS-1:0][WIDTH-1:0] payload_i,
     output logic [NUM_SLOTS-1:0]            take_o,
@@ -38,14 +40,17 @@ module bm_trk_pick #(
       .grant_valid_o(grant_valid)
   );
 
-  assign out_free = !out_valid_q || out_ready_i;
-  assign load = grant_valid && out_free;
+  // With LOAD_EMPTY the register is refilled only once it is empty, which takes the consumer's
+  // ready off the take outputs at the price of a gap between two requests
+  assign out_free = !out_valid_q || (out_ready_i && !LOAD_EMPTY);
+  assign load = grant_valid && out_free && !drop_i;
   assign take_o = grant & {NUM_SLOTS{load}};
 
+  // A dropped request is withdrawn, for a consumer that takes nothing more
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-    end else if (load || (out_valid_q && out_ready_i)) begin
+    end else if (load || (out_valid_q && (out_ready_i || drop_i))) begin
       out_valid_q <= load;
     end
   end
