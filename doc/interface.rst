@@ -102,7 +102,9 @@ s_axi_rlast_o          out    1
 Downstream AXI4 master (``m_axi``), to the memory controller. It has the same
 signals with the ``m_axi_`` prefix, the directions reversed and 8-bit IDs
 (``m_axi_awid_o``, ``m_axi_bid_i``, ``m_axi_arid_o``, ``m_axi_rid_i``). Its
-AR, AW and W outputs are registered.
+AW and W outputs are registered. Its AR outputs are driven from registers
+through one two-input multiplexer whose select is a register, so no
+combinational path reaches them from an input port.
 
 APB4 register port:
 
