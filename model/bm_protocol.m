@@ -6,26 +6,41 @@ const
   ID_COUNT: 1;
   LINE_COUNT: 3;
   PAGE_COUNT: 2;
+  LEVEL1_COUNT: 1;
   SLOT_COUNT: 2;
   MINOR_MAX: 1;
   MAJOR_MAX: 1;
   CACHE_WAYS: 2;
   MSHR_COUNT: 2;
   EVICT_ENTRIES: 2;
+  WALK_SLOTS: 2;
   REQUEST_BUDGET: 2;
   ATTACK_BUDGET: 1;
+
+  -- The tree run drops reads and partial writes to reach deep walk cases.
+  READS: true;
+  PARTIAL_WRITES: true;
 
   -- Each of these rules closes a hazard that the model found. Setting one
   -- false brings its counterexample back.
   HOLD_ISSUED_READS: true;
   RELEASE_ON_CHECK_INPUTS: true;
   SKIP_FAILED_LINES: true;
-  PIN_WALK_PARENT: true;
-  LOCK_WALKED_ENTRY: true;
   REDO_HELD_MERGE: true;
+  LOCK_WALKED_ENTRY: true;
+  CLAIM_PATH: true;
+  PROBE_AFTER_CLAIM: true;
+  PIN_PATCHED_NODE: true;
+  WAIT_OUTSTANDING: true;
+  HIGHEST_FIRST: true;
+  INSERT_AFTER_B: true;
+  UNIQUE_WRITE_IDS: true;
 
-  META_COUNT: 2 * PAGE_COUNT + 1;
-  NODE: 2 * PAGE_COUNT;
+  META_COUNT: 2 * PAGE_COUNT + LEVEL1_COUNT + 1;
+  NODE1_BASE: 2 * PAGE_COUNT;
+  NODE2: 2 * PAGE_COUNT + LEVEL1_COUNT;
+  ROOT_LEVEL: 3;
+  BLOCK_CODES: (MAJOR_MAX + 1) * (MINOR_MAX + 1) * (MINOR_MAX + 1);
   CLIENT_COUNT: 2 * READ_TRACKERS + 2 * WRITE_TRACKERS + 2;
   WRITE_COUNTER_BASE: 2 * READ_TRACKERS;
   WRITE_TAG_BASE: 2 * READ_TRACKERS + WRITE_TRACKERS;
@@ -39,12 +54,16 @@ type
   Id: 0..ID_COUNT - 1;
   Line: 0..LINE_COUNT - 1;
   Page: 0..PAGE_COUNT - 1;
+  Level1: 0..LEVEL1_COUNT - 1;
   Slot: 0..SLOT_COUNT - 1;
   Meta: 0..META_COUNT - 1;
   Client: 0..CLIENT_COUNT - 1;
   Source: 0..SOURCE_COUNT - 1;
   SourceCount: 0..SOURCE_COUNT;
   WriteCount: 0..WRITE_TRACKERS;
+  WalkSlot: 0..WALK_SLOTS - 1;
+  WalkCount: 0..WALK_SLOTS;
+  Level: 0..ROOT_LEVEL;
   Value: 0..1;
   Major: 0..MAJOR_MAX;
   Minor: 0..MINOR_MAX;
@@ -63,23 +82,37 @@ type
     minor: array [Slot] of Minor;
   end;
 
-  -- a tree entry is compared as the content of the child it covers
-  Entry: record
+  -- A tree entry is compared as the content of the child it covers. An
+  -- entry for a counter block is 0 if unwritten, else 1 + the counter's
+  -- code, which keeps the generated checker small. A level-1 node has an
+  -- entry for every page, and those of pages under another level-1 node
+  -- stay 0.
+  Entry: 0..BLOCK_CODES;
+
+  Node1: array [Page] of Entry;
+
+  Entry1: record
     written: boolean;
-    block: Counter;
+    node: Node1;
   end;
 
-  Node: array [Page] of Entry;
+  Node2: array [Level1] of Entry1;
+
+  Entry2: record
+    written: boolean;
+    node: Node2;
+  end;
+
   MacLine: array [Slot] of Cipher;
 
   DataState: enum {D_NONE, D_ISSUED, D_STALE, D_GOT};
   ClientState: enum {N_IDLE, N_WANT, N_WAIT, N_REPLAY, N_HELD, N_DONE, N_ERROR};
   CacheState: enum {C_ABSENT, C_FILLING, C_CLEAN, C_DIRTY};
   EvictState: enum {E_NONE, E_QUEUED, E_LOCKED, E_INFLIGHT};
-  BufferState: enum {B_NONE, B_FETCH, B_HELD, B_INFLIGHT};
-  VerifyState: enum {V_IDLE, V_START, V_NODE_FETCH, V_BLOCK_FETCH};
-  UpdateState: enum {U_IDLE, U_WAIT, U_FETCH, U_TAG};
-  ParentPlace: enum {P_ROOT, P_CACHE, P_EVICT, P_WALK};
+  VerifyState: enum {V_IDLE, V_START, V_WAIT, V_WALK};
+  WalkKind: enum {K_VERIFY, K_UPDATE};
+  WalkState: enum {W_IDLE, W_PROBED, W_CLAIMED, W_READ, W_UPDATE, W_INSERT, W_ABORT};
+  SavedNode: enum {S_NONE, S_LEVEL1, S_LEVEL2};
   ReadState: enum {RT_FREE, RT_ORDER, RT_RUN, RT_RESPOND};
   WriteState: enum {WT_FREE, WT_ORDER, WT_MERGE, WT_INCR, WT_TAG, WT_WRITE, WT_RESPOND};
   SeqState: enum {SQ_IDLE, SQ_DRAIN, SQ_PIN, SQ_LINE, SQ_READ, SQ_TAG, SQ_WRITE};
@@ -128,14 +161,67 @@ type
     entry: array [WriteIndex] of WriteIndex;
   end;
 
+  -- A walk names its path by its target (the counter block it fetches or
+  -- the evicted line it updates) and top, the level of its lowest ancestor
+  -- on chip. It reads and rebuilds the nodes strictly between the two.
+  Walk: record
+    state: WalkState;
+    kind: WalkKind;
+    target: Meta;
+    top: Level;
+    entry0: Entry;
+    entry1: Entry1;
+    entry2: Entry2;
+    read0: boolean;
+    read1: boolean;
+    read2: boolean;
+    block: Counter;
+    node1: Node1;
+    node2: Node2;
+    write1: boolean;
+    write2: boolean;
+    patch: boolean;
+    pin: boolean;
+    insert1: boolean;
+    insert2: boolean;
+  end;
+
+  NodeWrite1: record
+    walk: WalkSlot;
+    index: Level1;
+    node: Node1;
+  end;
+
+  NodeWrite2: record
+    walk: WalkSlot;
+    node: Node2;
+  end;
+
+  -- node writes in AW order; with one ID per level only the oldest can
+  -- complete
+  WriteList1: record
+    count: WalkCount;
+    entry: array [WalkSlot] of NodeWrite1;
+  end;
+
+  WriteList2: record
+    count: WalkCount;
+    entry: array [WalkSlot] of NodeWrite2;
+  end;
+
 var
   -- memory and attacker
   mem_data: array [Line] of Cipher;
   mem_mac: array [Page] of MacLine;
   mem_block: array [Page] of Counter;
-  mem_node: Node;
+  mem_node1: array [Level1] of Node1;
+  mem_node2: Node2;
   attacks: 0..ATTACK_BUDGET;
   attacked: boolean;
+  saved: SavedNode;
+  saved_index: Level1;
+  saved_node1: Node1;
+  saved_node2: Node2;
 
   -- upstream
   budget: 0..REQUEST_BUDGET;
@@ -145,24 +231,31 @@ var
   write_queue: array [Id] of WriteQueue;
   client: array [Client] of ClientState;
 
-  -- metadata cache, eviction buffer and tree
+  -- metadata cache and eviction buffer
   cache_state: array [Meta] of CacheState;
   cache_block: array [Page] of Counter;
   cache_mac: array [Page] of MacLine;
-  cache_node: Node;
+  cache_node1: array [Level1] of Node1;
+  cache_node2: Node2;
   evict_state: array [Meta] of EvictState;
   evict_block: array [Page] of Counter;
   evict_mac: array [Page] of MacLine;
-  evict_node: Node;
-  walk_state: BufferState;
-  walk_node: Node;
-  root_written: boolean;
-  root_node: Node;
+  evict_node1: array [Level1] of Node1;
+  evict_node2: Node2;
+  evict_wait: array [Meta] of boolean;
+
+  -- tree engine
+  root: Entry2;
   verify_state: array [Page] of VerifyState;
-  verify_entry: array [Page] of Entry;
-  update_state: UpdateState;
-  update_target: Meta;
-  update_place: ParentPlace;
+  walk: array [WalkSlot] of Walk;
+  claim1: array [Level1] of boolean;
+  claim1_walk: array [Level1] of WalkSlot;
+  claim2: boolean;
+  claim2_walk: WalkSlot;
+  node_writes1: WriteList1;
+  node_writes2: WriteList2;
+  write_owner1: WalkSlot;
+  write_owner2: WalkSlot;
 
   -- re-encryption sequencer
   seq_state: SeqState;
@@ -179,6 +272,9 @@ var
   used: array [Line] of array [Major] of array [Minor] of boolean;
   ghost_known: array [Line] of boolean;
   ghost_value: array [Line] of Value;
+  ghost_block: array [Page] of Counter;
+  ghost_node1: array [Level1] of Node1;
+  ghost_node2: Node2;
 
 -- address map
 
@@ -207,9 +303,51 @@ begin
   return PAGE_COUNT + p;
 end;
 
+function node1_of(p: Page): Level1;
+begin
+  return p * LEVEL1_COUNT / PAGE_COUNT;
+end;
+
+function node1_meta(n: Level1): Meta;
+begin
+  return NODE1_BASE + n;
+end;
+
 function tree_line(m: Meta): boolean;
 begin
-  return m < PAGE_COUNT | m = NODE;
+  return m < PAGE_COUNT | m >= NODE1_BASE;
+end;
+
+function level_of(m: Meta): Level;
+begin
+  if m < NODE1_BASE then
+    return 0;
+  elsif m < NODE2 then
+    return 1;
+  else
+    return 2;
+  endif;
+end;
+
+-- level-1 node on the path of a counter block or level-1 node
+function path_node1(m: Meta): Level1;
+begin
+  if m < PAGE_COUNT then
+    return node1_of(m);
+  elsif m < NODE2 then
+    return m - NODE1_BASE;
+  else
+    return 0;
+  endif;
+end;
+
+function path_meta(m: Meta; l: Level): Meta;
+begin
+  if l = 1 then
+    return node1_meta(path_node1(m));
+  else
+    return NODE2;
+  endif;
 end;
 
 -- clients of the metadata cache
@@ -315,8 +453,11 @@ begin
   if m < PAGE_COUNT then
     return (seq_state = SQ_LINE | seq_state = SQ_READ | seq_state = SQ_TAG | seq_state = SQ_WRITE)
            & seq_page = m;
-  elsif m = NODE then
-    return PIN_WALK_PARENT & update_state = U_TAG & update_place = P_CACHE;
+  elsif m >= NODE1_BASE then
+    return exists w: WalkSlot do
+             walk[w].state != W_IDLE & walk[w].pin
+             & path_meta(walk[w].target, walk[w].top) = m
+           endexists;
   else
     return false;
   endif;
@@ -327,38 +468,117 @@ begin
   return exists c: Client do client[c] = N_REPLAY & client_meta(c) = m endexists;
 end;
 
-function node_on_chip(): boolean;
+-- tree contents
+
+procedure zero_block(var b: Counter);
 begin
-  return present(NODE) | evict_state[NODE] != E_NONE
-         | walk_state = B_HELD | walk_state = B_INFLIGHT;
+  b.major := 0;
+  for s: Slot do b.minor[s] := 0; endfor;
 end;
 
-function node_entry(p: Page): Entry;
+procedure zero_node1(var n: Node1);
 begin
-  if present(NODE) then
-    return cache_node[p];
-  elsif evict_state[NODE] != E_NONE then
-    return evict_node[p];
+  for p: Page do n[p] := 0; endfor;
+end;
+
+function entry_of(b: Counter): Entry;
+var code: 0..BLOCK_CODES;
+begin
+  code := b.major;
+  for s: Slot do code := code * (MINOR_MAX + 1) + b.minor[s]; endfor;
+  return code + 1;
+end;
+
+procedure zero_node2(var n: Node2);
+begin
+  for k: Level1 do
+    n[k].written := false;
+    zero_node1(n[k].node);
+  endfor;
+end;
+
+function block_is_zero(b: Counter): boolean;
+begin
+  return b.major = 0 & forall s: Slot do b.minor[s] = 0 endforall;
+end;
+
+function node1_is_zero(n: Node1): boolean;
+begin
+  return forall p: Page do n[p] = 0 endforall;
+end;
+
+function node2_is_zero(n: Node2): boolean;
+begin
+  return forall k: Level1 do !n[k].written & node1_is_zero(n[k].node) endforall;
+end;
+
+function newest_node1(n: Level1): Node1;
+begin
+  if present(node1_meta(n)) then
+    return cache_node1[n];
   else
-    return walk_node[p];
+    return mem_node1[n];
   endif;
 end;
 
--- every counter block that is only in memory matches the newest entry for it
-function block_matches_parent(p: Page): boolean;
-var e: Entry;
+function newest_node2(): Node2;
 begin
-  if present(p) | evict_state[p] != E_NONE then
-    return true;
-  endif;
-  if node_on_chip() then
-    e := node_entry(p);
-  elsif root_written then
-    e := mem_node[p];
+  if present(NODE2) then
+    return cache_node2;
   else
-    return true;
+    return mem_node2;
   endif;
-  return !e.written | mem_block[p] = e.block;
+end;
+
+-- No walk, no eviction entry and no metadata write: the invariant of the
+-- tree must hold.
+function tree_quiet(): boolean;
+begin
+  return (forall w: WalkSlot do walk[w].state = W_IDLE endforall)
+         & (forall m: Meta do evict_state[m] = E_NONE endforall)
+         & node_writes1.count = 0 & node_writes2.count = 0;
+end;
+
+function tree_consistent(): boolean;
+var n1: Node1; n2: Node2;
+begin
+  n2 := newest_node2();
+  for p: Page do
+    n1 := newest_node1(node1_of(p));
+    if cache_state[p] = C_CLEAN & cache_block[p] != mem_block[p] then
+      return false;
+    endif;
+    if !present(p) then
+      if n1[p] != 0 then
+        if entry_of(mem_block[p]) != n1[p] then return false; endif;
+      elsif !block_is_zero(mem_block[p]) then
+        return false;
+      endif;
+    endif;
+  endfor;
+  for k: Level1 do
+    if cache_state[node1_meta(k)] = C_CLEAN & cache_node1[k] != mem_node1[k] then
+      return false;
+    endif;
+    if !present(node1_meta(k)) then
+      if n2[k].written then
+        if mem_node1[k] != n2[k].node then return false; endif;
+      elsif !node1_is_zero(mem_node1[k]) then
+        return false;
+      endif;
+    endif;
+  endfor;
+  if cache_state[NODE2] = C_CLEAN & cache_node2 != mem_node2 then
+    return false;
+  endif;
+  if !present(NODE2) then
+    if root.written then
+      if mem_node2 != root.node then return false; endif;
+    elsif !node2_is_zero(mem_node2) then
+      return false;
+    endif;
+  endif;
+  return true;
 end;
 
 -- checks
@@ -401,29 +621,7 @@ begin
   cache_state[p] := C_CLEAN;
   cache_block[p] := b;
   verify_state[p] := V_IDLE;
-  undefine verify_entry[p];
   wake(p, N_REPLAY);
-end;
-
-procedure zero_block(var b: Counter);
-begin
-  b.major := 0;
-  for s: Slot do b.minor[s] := 0; endfor;
-end;
-
-procedure zero_node(var n: Node);
-begin
-  for p: Page do
-    n[p].written := false;
-    zero_block(n[p].block);
-  endfor;
-end;
-
-procedure fill_zero(p: Page);
-var b: Counter;
-begin
-  zero_block(b);
-  fill_block(p, b);
 end;
 
 procedure fill_error(p: Page);
@@ -431,8 +629,16 @@ begin
   cache_state[p] := C_ABSENT;
   undefine cache_block[p];
   verify_state[p] := V_IDLE;
-  undefine verify_entry[p];
   wake(p, N_ERROR);
+end;
+
+-- Walks that met an outstanding line wait for any eviction entry to free.
+procedure evict_freed();
+begin
+  for m: Meta do evict_wait[m] := false; endfor;
+  for p: Page do
+    if verify_state[p] = V_WAIT then verify_state[p] := V_START; endif;
+  endfor;
 end;
 
 procedure evict(v: Meta);
@@ -441,36 +647,39 @@ begin
     evict_state[v] := E_QUEUED;
     if v < PAGE_COUNT then
       evict_block[v] := cache_block[v];
-    elsif v = NODE then
-      evict_node := cache_node;
-    else
+    elsif v < NODE1_BASE then
       evict_mac[v - PAGE_COUNT] := cache_mac[v - PAGE_COUNT];
+    elsif v < NODE2 then
+      evict_node1[v - NODE1_BASE] := cache_node1[v - NODE1_BASE];
+    else
+      evict_node2 := cache_node2;
     endif;
   endif;
   cache_state[v] := C_ABSENT;
   if v < PAGE_COUNT then
     undefine cache_block[v];
-  elsif v = NODE then
-    undefine cache_node;
-  else
+  elsif v < NODE1_BASE then
     undefine cache_mac[v - PAGE_COUNT];
+  elsif v < NODE2 then
+    undefine cache_node1[v - NODE1_BASE];
+  else
+    undefine cache_node2;
   endif;
 end;
 
+-- only counter blocks and MAC lines are looked up, so only they come back
 procedure take_back(m: Meta);
 begin
   cache_state[m] := C_DIRTY;
   if m < PAGE_COUNT then
     cache_block[m] := evict_block[m];
     undefine evict_block[m];
-  elsif m = NODE then
-    cache_node := evict_node;
-    undefine evict_node;
   else
     cache_mac[m - PAGE_COUNT] := evict_mac[m - PAGE_COUNT];
     undefine evict_mac[m - PAGE_COUNT];
   endif;
   evict_state[m] := E_NONE;
+  evict_freed();
 end;
 
 -- re-encryption
@@ -555,8 +764,111 @@ begin
     cache_block[p].major := seq_copy.major + 1;
     for s: Slot do cache_block[p].minor[s] := 0; endfor;
     cache_state[p] := C_DIRTY;
+    ghost_block[p] := cache_block[p];
     release_page();
   endif;
+end;
+
+-- walk slots
+
+procedure release_claims(w: WalkSlot);
+begin
+  for k: Level1 do
+    if claim1[k] & claim1_walk[k] = w then
+      claim1[k] := false;
+      undefine claim1_walk[k];
+    endif;
+  endfor;
+  if claim2 & claim2_walk = w then
+    claim2 := false;
+    undefine claim2_walk;
+  endif;
+end;
+
+procedure free_walk(w: WalkSlot);
+begin
+  release_claims(w);
+  undefine walk[w];
+  walk[w].state := W_IDLE;
+end;
+
+-- Nodes strictly between the target and the lowest ancestor on chip.
+function on_path(w: WalkSlot; l: Level): boolean;
+begin
+  return level_of(walk[w].target) < l & l < walk[w].top;
+end;
+
+function claimable(w: WalkSlot): boolean;
+var k: Level1;
+begin
+  if !CLAIM_PATH then
+    return true;
+  endif;
+  k := path_node1(walk[w].target);
+  if on_path(w, 1) & claim1[k] & claim1_walk[k] != w then
+    return false;
+  endif;
+  if on_path(w, 2) & claim2 & claim2_walk != w then
+    return false;
+  endif;
+  return true;
+end;
+
+procedure take_claims(w: WalkSlot);
+var k: Level1;
+begin
+  if CLAIM_PATH then
+    k := path_node1(walk[w].target);
+    if on_path(w, 1) then
+      claim1[k] := true;
+      claim1_walk[k] := w;
+    endif;
+    if on_path(w, 2) then
+      claim2 := true;
+      claim2_walk := w;
+    endif;
+  endif;
+end;
+
+-- Probe upward from the target's parent. Returns the level of the lowest
+-- ancestor on chip, or 0 when the path meets an outstanding line.
+function probe(t: Meta): Level;
+var l: Level;
+begin
+  l := level_of(t) + 1;
+  while l < ROOT_LEVEL do
+    if present(path_meta(t, l)) then
+      return l;
+    endif;
+    if WAIT_OUTSTANDING & evict_state[path_meta(t, l)] != E_NONE then
+      return 0;
+    endif;
+    l := l + 1;
+  endwhile;
+  return ROOT_LEVEL;
+end;
+
+-- entry that the lowest ancestor on chip holds for the path below it
+procedure take_entry(w: WalkSlot);
+var t: Meta; k: Level1;
+begin
+  t := walk[w].target;
+  k := path_node1(t);
+  undefine walk[w].entry0;
+  undefine walk[w].entry1;
+  undefine walk[w].entry2;
+  if walk[w].top = 1 then
+    walk[w].entry0 := cache_node1[k][t];
+  elsif walk[w].top = 2 then
+    walk[w].entry1 := cache_node2[k];
+  else
+    walk[w].entry2 := root;
+  endif;
+end;
+
+function writes_owed(w: WalkSlot): boolean;
+begin
+  return walk[w].write1 | walk[w].write2;
 end;
 
 -- fail state
@@ -565,42 +877,58 @@ procedure enter_fail();
 begin
   failed := true;
   for m: Meta do
-    if cache_state[m] != C_FILLING then
+    if cache_state[m] != C_FILLING | m < PAGE_COUNT then
       cache_state[m] := C_ABSENT;
     endif;
     if evict_state[m] = E_QUEUED | evict_state[m] = E_LOCKED then
       evict_state[m] := E_NONE;
+      if m < PAGE_COUNT then
+        undefine evict_block[m];
+      elsif m < NODE1_BASE then
+        undefine evict_mac[m - PAGE_COUNT];
+      elsif m < NODE2 then
+        undefine evict_node1[m - NODE1_BASE];
+      else
+        undefine evict_node2;
+      endif;
     endif;
   endfor;
   undefine cache_block;
   undefine cache_mac;
-  undefine cache_node;
-  if walk_state = B_HELD then
-    walk_state := B_NONE;
-    undefine walk_node;
-  endif;
-  if update_state != U_FETCH then
-    update_state := U_IDLE;
-    undefine update_target;
-    undefine update_place;
-  endif;
-  for p: Page do
-    if verify_state[p] = V_START then
-      verify_state[p] := V_IDLE;
-      cache_state[p] := C_ABSENT;
+  undefine cache_node1;
+  undefine cache_node2;
+  for m: Meta do evict_wait[m] := false; endfor;
+  for p: Page do verify_state[p] := V_IDLE; endfor;
+
+  -- Running walks stop and wait only for their own reads and writes.
+  for w: WalkSlot do
+    if walk[w].state != W_IDLE then
+      release_claims(w);
+      if walk[w].read0 | walk[w].read1 | walk[w].read2 | writes_owed(w) then
+        walk[w].state := W_ABORT;
+        walk[w].pin := false;
+        walk[w].patch := false;
+        walk[w].insert1 := false;
+        walk[w].insert2 := false;
+        undefine walk[w].target;
+        undefine walk[w].top;
+        undefine walk[w].kind;
+        undefine walk[w].entry0;
+        undefine walk[w].entry1;
+        undefine walk[w].entry2;
+        undefine walk[w].block;
+        undefine walk[w].node1;
+        undefine walk[w].node2;
+      else
+        free_walk(w);
+      endif;
     endif;
   endfor;
+
   if seq_state != SQ_IDLE & seq_data != D_ISSUED & seq_state != SQ_WRITE then
     release_page();
   endif;
   for c: Client do client[c] := N_IDLE; endfor;
-end;
-
-procedure finish_update();
-begin
-  update_state := U_IDLE;
-  undefine update_target;
-  undefine update_place;
 end;
 
 -- serving a cache hit
@@ -647,6 +975,7 @@ begin
       else
         cache_block[p].minor[s] := cache_block[p].minor[s] + 1;
         cache_state[p] := C_DIRTY;
+        ghost_block[p] := cache_block[p];
         wt[j].major := cache_block[p].major;
         wt[j].minor := cache_block[p].minor[s];
         encrypt_with(wt[j].line, wt[j].major, wt[j].minor);
@@ -794,7 +1123,9 @@ function quiescent(): boolean;
 begin
   return (forall i: ReadIndex do rt[i].state = RT_FREE endforall)
          & (forall j: WriteIndex do wt[j].state = WT_FREE endforall)
-         & seq_state = SQ_IDLE & update_state = U_IDLE & walk_state = B_NONE
+         & seq_state = SQ_IDLE & (forall m: Meta do !evict_wait[m] endforall)
+         & (forall w: WalkSlot do walk[w].state = W_IDLE endforall)
+         & node_writes1.count = 0 & node_writes2.count = 0
          & (forall p: Page do verify_state[p] = V_IDLE endforall)
          & (forall m: Meta do
               cache_state[m] != C_FILLING & evict_state[m] != E_INFLIGHT
@@ -911,21 +1242,27 @@ begin
     endfor;
     zero_block(mem_block[p]);
     verify_state[p] := V_IDLE;
-    undefine verify_entry[p];
   endfor;
-  zero_node(mem_node);
-  zero_node(root_node);
-  root_written := false;
+  for k: Level1 do zero_node1(mem_node1[k]); endfor;
+  zero_node2(mem_node2);
 
   -- Line 1 starts at its last minor, so its next write overflows.
   mem_data[1].minor := MINOR_MAX;
   mem_mac[0][1] := mem_data[1];
   used[1][0][MINOR_MAX] := true;
   mem_block[0].minor[1] := MINOR_MAX;
-  mem_node[0].written := true;
-  mem_node[0].block := mem_block[0];
-  root_written := true;
-  root_node := mem_node;
+  mem_node1[0][0] := entry_of(mem_block[0]);
+  mem_node2[0].written := true;
+  mem_node2[0].node := mem_node1[0];
+  root.written := true;
+  root.node := mem_node2;
+  ghost_block := mem_block;
+  ghost_node1 := mem_node1;
+  ghost_node2 := mem_node2;
+  saved := S_NONE;
+  undefine saved_index;
+  undefine saved_node1;
+  undefine saved_node2;
 
   attacks := ATTACK_BUDGET;
   attacked := false;
@@ -949,15 +1286,25 @@ begin
   endfor;
   undefine cache_block;
   undefine cache_mac;
-  undefine cache_node;
+  undefine cache_node1;
+  undefine cache_node2;
   undefine evict_block;
   undefine evict_mac;
-  undefine evict_node;
-  walk_state := B_NONE;
-  undefine walk_node;
-  update_state := U_IDLE;
-  undefine update_target;
-  undefine update_place;
+  undefine evict_node1;
+  undefine evict_node2;
+  for m: Meta do evict_wait[m] := false; endfor;
+  undefine walk;
+  for w: WalkSlot do walk[w].state := W_IDLE; endfor;
+  undefine claim1_walk;
+  for k: Level1 do claim1[k] := false; endfor;
+  claim2 := false;
+  undefine claim2_walk;
+  undefine node_writes1;
+  undefine node_writes2;
+  node_writes1.count := 0;
+  node_writes2.count := 0;
+  undefine write_owner1;
+  undefine write_owner2;
 
   seq_state := SQ_IDLE;
   undefine seq_page;
@@ -975,7 +1322,7 @@ end;
 
 ruleset l: Line; d: Id do
   rule "AR"
-    budget > 0 & exists i: ReadIndex do rt[i].state = RT_FREE endexists
+    READS & budget > 0 & exists i: ReadIndex do rt[i].state = RT_FREE endexists
   ==>
   var i: ReadIndex; w: WriteIndex; found: boolean;
   begin
@@ -1029,7 +1376,7 @@ endruleset;
 
 ruleset l: Line; d: Id; partial: boolean do
   rule "AW"
-    budget > 0 & exists j: WriteIndex do wt[j].state = WT_FREE endexists
+    (PARTIAL_WRITES | !partial) & budget > 0 & exists j: WriteIndex do wt[j].state = WT_FREE endexists
   ==>
   var j: WriteIndex;
   begin
@@ -1308,7 +1655,7 @@ ruleset c: Client do
   endrule;
 endruleset;
 
--- eviction buffer and walks
+-- eviction buffer
 
 ruleset p: Page do
   rule "MAC write-back"
@@ -1317,104 +1664,446 @@ ruleset p: Page do
   begin
     evict_state[mac_of(p)] := E_INFLIGHT;
   endrule;
+endruleset;
 
-  rule "verify probe"
-    verify_state[p] = V_START & update_state = U_IDLE & !failed
-  ==>
-  var e: Entry;
-  begin
-    if node_on_chip() then
-      e := node_entry(p);
-      if e.written then
-        verify_entry[p] := e;
-        verify_state[p] := V_BLOCK_FETCH;
-      else
-        fill_zero(p);
-      endif;
-    elsif root_written then
-      verify_state[p] := V_NODE_FETCH;
+-- walk start
+
+function free_slot(): boolean;
+begin
+  return exists w: WalkSlot do walk[w].state = W_IDLE endexists;
+end;
+
+function walking(t: Meta): boolean;
+begin
+  return exists w: WalkSlot do
+           walk[w].state != W_IDLE & walk[w].state != W_ABORT
+           & walk[w].kind = K_UPDATE & walk[w].target = t
+         endexists;
+end;
+
+function waiting_for_walk(m: Meta): boolean;
+begin
+  return tree_line(m) & evict_state[m] = E_QUEUED & !walking(m);
+end;
+
+function higher_waiting(t: Meta): boolean;
+begin
+  return exists m: Meta do waiting_for_walk(m) & level_of(m) > level_of(t) endexists;
+end;
+
+-- An entry that met an outstanding line holds the start of update walks
+-- until an eviction entry frees. In order, it holds up only entries at its
+-- level and below.
+function start_held(t: Meta): boolean;
+begin
+  return exists m: Meta do
+           evict_wait[m] & (!HIGHEST_FIRST | level_of(m) >= level_of(t))
+         endexists;
+end;
+
+procedure open_walk(kind: WalkKind; t: Meta; top: Level);
+var w: WalkSlot;
+begin
+  w := 0;
+  while walk[w].state != W_IDLE do w := w + 1; endwhile;
+  walk[w].state := W_PROBED;
+  walk[w].kind := kind;
+  walk[w].target := t;
+  walk[w].top := top;
+  take_entry(w);
+  walk[w].read0 := false;
+  walk[w].read1 := false;
+  walk[w].read2 := false;
+  walk[w].write1 := false;
+  walk[w].write2 := false;
+  walk[w].patch := false;
+  walk[w].pin := false;
+  walk[w].insert1 := false;
+  walk[w].insert2 := false;
+end;
+
+-- A walk that meets an outstanding line, or whose lowest ancestor on chip
+-- changed before its claims, gives everything back and starts over.
+procedure restart_walk(w: WalkSlot; outstanding: boolean);
+var t: Meta;
+begin
+  t := walk[w].target;
+  if walk[w].kind = K_VERIFY then
+    if outstanding then
+      verify_state[t] := V_WAIT;
     else
-      fill_zero(p);
+      verify_state[t] := V_START;
+    endif;
+  else
+    evict_state[t] := E_QUEUED;
+    evict_wait[t] := outstanding;
+  endif;
+  free_walk(w);
+end;
+
+procedure start_reads(w: WalkSlot);
+begin
+  if PIN_PATCHED_NODE & walk[w].kind = K_UPDATE & walk[w].top < ROOT_LEVEL then
+    walk[w].pin := present(path_meta(walk[w].target, walk[w].top));
+  endif;
+  walk[w].read0 := walk[w].kind = K_VERIFY;
+  walk[w].read1 := on_path(w, 1);
+  walk[w].read2 := on_path(w, 2);
+  walk[w].state := W_READ;
+end;
+
+ruleset p: Page do
+  rule "verify walk probe"
+    verify_state[p] = V_START & !failed & free_slot()
+  ==>
+  var top: Level;
+  begin
+    top := probe(p);
+    if top = 0 then
+      verify_state[p] := V_WAIT;
+    else
+      open_walk(K_VERIFY, p, top);
+      verify_state[p] := V_WALK;
     endif;
   endrule;
 endruleset;
 
 ruleset t: Meta do
-  rule "update start"
-    update_state = U_IDLE & !failed & evict_state[t] = E_QUEUED & tree_line(t)
+  rule "update walk probe"
+    waiting_for_walk(t) & !start_held(t) & !failed & free_slot()
+    & !(HIGHEST_FIRST & higher_waiting(t))
   ==>
+  var top: Level;
   begin
-    update_state := U_WAIT;
-    update_target := t;
-    if LOCK_WALKED_ENTRY then
-      evict_state[t] := E_LOCKED;
+    top := probe(t);
+    if top = 0 then
+      evict_wait[t] := true;
+    else
+      open_walk(K_UPDATE, t, top);
+      if LOCK_WALKED_ENTRY then
+        evict_state[t] := E_LOCKED;
+      endif;
     endif;
   endrule;
 endruleset;
 
--- A parent whose write-back has left is frozen: the walk waits for its B and
--- then fetches it again as an off-chip node.
-rule "update probe"
-  update_state = U_WAIT & !failed
-  & (forall p: Page do verify_state[p] = V_IDLE | verify_state[p] = V_START endforall)
-  & !(update_target != NODE & (evict_state[NODE] = E_INFLIGHT | walk_state = B_INFLIGHT))
-==>
-begin
-  if update_target = NODE then
-    update_place := P_ROOT;
-    update_state := U_TAG;
-  elsif present(NODE) then
-    update_place := P_CACHE;
-    update_state := U_TAG;
-  elsif evict_state[NODE] = E_QUEUED then
-    update_place := P_EVICT;
-    update_state := U_TAG;
-  elsif !root_written then
-    zero_node(walk_node);
-    walk_state := B_HELD;
-    update_place := P_WALK;
-    update_state := U_TAG;
-  else
-    walk_state := B_FETCH;
-    update_state := U_FETCH;
-  endif;
-endrule;
-
-rule "update tag"
-  update_state = U_TAG & !failed
-==>
-var t: Meta; e: Entry;
-begin
-  t := update_target;
-  if LOCK_WALKED_ENTRY then
-    if evict_state[t] != E_LOCKED then error "walked entry left the eviction buffer"; endif;
-  else
-    if evict_state[t] != E_QUEUED then error "walked entry left the eviction buffer"; endif;
-  endif;
-
-  if t = NODE then
-    root_written := true;
-    root_node := evict_node;
-  else
-    e.written := true;
-    e.block := evict_block[t];
-    if update_place = P_CACHE then
-      if !present(NODE) then error "first cached ancestor left the cache during the walk"; endif;
-      cache_node[t] := e;
-      cache_state[NODE] := C_DIRTY;
-    elsif update_place = P_EVICT then
-      if evict_state[NODE] != E_QUEUED then error "parent left the eviction buffer during the walk"; endif;
-      evict_node[t] := e;
+ruleset w: WalkSlot do
+  rule "walk claim"
+    walk[w].state = W_PROBED & claimable(w)
+  ==>
+  begin
+    take_claims(w);
+    if PROBE_AFTER_CLAIM then
+      walk[w].state := W_CLAIMED;
     else
-      walk_node[t] := e;
-      root_written := true;
-      root_node := walk_node;
-      walk_state := B_INFLIGHT;
+      start_reads(w);
     endif;
+  endrule;
+
+  rule "walk probe again"
+    walk[w].state = W_CLAIMED
+  ==>
+  var top: Level;
+  begin
+    top := probe(walk[w].target);
+    if top != walk[w].top then
+      restart_walk(w, top = 0);
+    else
+      take_entry(w);
+      start_reads(w);
+    endif;
+  endrule;
+endruleset;
+
+-- check and rebuild
+
+procedure stale_check1(k: Level1; n: Node1);
+begin
+  if n != ghost_node1[k] then
+    error "stale level-1 node trusted";
   endif;
-  evict_state[t] := E_INFLIGHT;
-  finish_update();
-endrule;
+end;
+
+procedure stale_check2(n: Node2);
+begin
+  if n != ghost_node2 then
+    error "stale level-2 node trusted";
+  endif;
+end;
+
+procedure update_progress(w: WalkSlot);
+begin
+  if walk[w].state = W_UPDATE & !walk[w].patch & !writes_owed(w) then
+    walk[w].state := W_INSERT;
+  endif;
+end;
+
+function evict_held(t: Meta): boolean;
+begin
+  if LOCK_WALKED_ENTRY then
+    return evict_state[t] = E_LOCKED;
+  else
+    return evict_state[t] = E_QUEUED;
+  endif;
+end;
+
+procedure rebuild(w: WalkSlot);
+var t: Meta; k: Level1; e0: Entry; e1: Entry1; e2: Entry2;
+begin
+  t := walk[w].target;
+  k := path_node1(t);
+  if !evict_held(t) then
+    error "walked entry left the eviction buffer";
+  endif;
+
+  if t < PAGE_COUNT then
+    e0 := entry_of(evict_block[t]);
+  endif;
+  if on_path(w, 1) then
+    walk[w].node1[t] := e0;
+    ghost_node1[k] := walk[w].node1;
+    node_writes1.entry[node_writes1.count].walk := w;
+    node_writes1.entry[node_writes1.count].index := k;
+    node_writes1.entry[node_writes1.count].node := walk[w].node1;
+    node_writes1.count := node_writes1.count + 1;
+    walk[w].write1 := true;
+    if !UNIQUE_WRITE_IDS then write_owner1 := w; endif;
+    e1.written := true;
+    e1.node := walk[w].node1;
+  elsif level_of(t) = 1 then
+    e1.written := true;
+    e1.node := evict_node1[k];
+  endif;
+  if on_path(w, 2) then
+    walk[w].node2[k] := e1;
+    ghost_node2 := walk[w].node2;
+    node_writes2.entry[node_writes2.count].walk := w;
+    node_writes2.entry[node_writes2.count].node := walk[w].node2;
+    node_writes2.count := node_writes2.count + 1;
+    walk[w].write2 := true;
+    if !UNIQUE_WRITE_IDS then write_owner2 := w; endif;
+    e2.written := true;
+    e2.node := walk[w].node2;
+  elsif level_of(t) = 2 then
+    e2.written := true;
+    e2.node := evict_node2;
+  endif;
+
+  undefine walk[w].entry0;
+  undefine walk[w].entry1;
+  undefine walk[w].entry2;
+  if walk[w].top = 1 then
+    walk[w].entry0 := e0;
+  elsif walk[w].top = 2 then
+    walk[w].entry1 := e1;
+  else
+    walk[w].entry2 := e2;
+  endif;
+  walk[w].patch := true;
+  walk[w].insert1 := on_path(w, 1);
+  walk[w].insert2 := on_path(w, 2);
+  walk[w].state := W_UPDATE;
+end;
+
+ruleset w: WalkSlot do
+  rule "walk check"
+    walk[w].state = W_READ & !walk[w].read0 & !walk[w].read1 & !walk[w].read2 & !failed
+  ==>
+  var t: Meta; k: Level1; ok: boolean; e0: Entry; e1: Entry1; n1: Node1; n2: Node2; b: Counter;
+  begin
+    t := walk[w].target;
+    k := path_node1(t);
+    ok := true;
+
+    -- top down, a zero entry reads as zero whatever memory holds
+    if on_path(w, 2) then
+      if walk[w].entry2.written then
+        ok := walk[w].node2 = walk[w].entry2.node;
+        n2 := walk[w].node2;
+      else
+        zero_node2(n2);
+      endif;
+      if ok then
+        stale_check2(n2);
+        walk[w].node2 := n2;
+        if t < PAGE_COUNT then e1 := n2[k]; endif;
+      endif;
+    elsif walk[w].top = 2 then
+      e1 := walk[w].entry1;
+    endif;
+
+    if ok & on_path(w, 1) then
+      if e1.written then
+        ok := walk[w].node1 = e1.node;
+        n1 := walk[w].node1;
+      else
+        zero_node1(n1);
+      endif;
+      if ok then
+        stale_check1(k, n1);
+        walk[w].node1 := n1;
+        e0 := n1[t];
+      endif;
+    elsif walk[w].top = 1 then
+      e0 := walk[w].entry0;
+    endif;
+
+    if ok & walk[w].kind = K_VERIFY then
+      if e0 != 0 then
+        ok := entry_of(walk[w].block) = e0;
+        b := walk[w].block;
+      else
+        zero_block(b);
+      endif;
+      if ok & b != ghost_block[t] then
+        error "stale counter block trusted";
+      endif;
+    endif;
+
+    if !ok then
+      report_tamper();
+      if walk[w].kind = K_VERIFY then
+        fill_error(t);
+        free_walk(w);
+      else
+        -- the dirty line can be neither written nor dropped, so fail whatever FAIL_ON_TAMPER says
+        free_walk(w);
+        enter_fail();
+      endif;
+    elsif walk[w].kind = K_VERIFY then
+      fill_block(t, b);
+      undefine walk[w].block;
+      undefine walk[w].entry0;
+      undefine walk[w].entry1;
+      undefine walk[w].entry2;
+      walk[w].insert1 := on_path(w, 1);
+      walk[w].insert2 := on_path(w, 2);
+      walk[w].state := W_INSERT;
+    else
+      rebuild(w);
+    endif;
+  endrule;
+
+  rule "walk patch"
+    walk[w].state = W_UPDATE & walk[w].patch & !failed
+  ==>
+  var t: Meta; k: Level1; m: Meta;
+  begin
+    t := walk[w].target;
+    k := path_node1(t);
+    if walk[w].top = ROOT_LEVEL then
+      root := walk[w].entry2;
+    else
+      m := path_meta(t, walk[w].top);
+      if !present(m) then
+        error "patch of an ancestor that has left the cache";
+      endif;
+      if walk[w].top = 1 then
+        cache_node1[k][t] := walk[w].entry0;
+        ghost_node1[k] := cache_node1[k];
+      else
+        cache_node2[k] := walk[w].entry1;
+        ghost_node2 := cache_node2;
+      endif;
+      cache_state[m] := C_DIRTY;
+    endif;
+    walk[w].patch := false;
+    walk[w].pin := false;
+    undefine walk[w].entry0;
+    undefine walk[w].entry1;
+    undefine walk[w].entry2;
+    update_progress(w);
+  endrule;
+endruleset;
+
+-- inserts
+
+function insert_ready(w: WalkSlot): boolean;
+begin
+  return (walk[w].state = W_INSERT | (!INSERT_AFTER_B & walk[w].state = W_UPDATE))
+         & (walk[w].insert1 | walk[w].insert2) & !failed;
+end;
+
+procedure insert(w: WalkSlot);
+var m: Meta; k: Level1;
+begin
+  k := path_node1(walk[w].target);
+  if walk[w].insert1 then
+    m := node1_meta(k);
+  else
+    m := NODE2;
+  endif;
+  if cache_state[m] != C_ABSENT | evict_state[m] != E_NONE then
+    error "tree node inserted beside another copy";
+  endif;
+  cache_state[m] := C_CLEAN;
+  if walk[w].insert1 then
+    cache_node1[k] := walk[w].node1;
+    walk[w].insert1 := false;
+  else
+    cache_node2 := walk[w].node2;
+    walk[w].insert2 := false;
+  endif;
+end;
+
+procedure skip_insert(w: WalkSlot);
+begin
+  if walk[w].insert1 then
+    walk[w].insert1 := false;
+  else
+    walk[w].insert2 := false;
+  endif;
+end;
+
+ruleset w: WalkSlot do
+  rule "walk insert"
+    insert_ready(w) & ways_used() < CACHE_WAYS
+  ==>
+  begin
+    insert(w);
+  endrule;
+
+  rule "walk insert dropped"
+    insert_ready(w) & ways_used() = CACHE_WAYS
+  ==>
+  begin
+    skip_insert(w);
+  endrule;
+
+  ruleset v: Meta do
+    rule "walk insert over a clean way"
+      insert_ready(w) & ways_used() = CACHE_WAYS
+      & cache_state[v] = C_CLEAN & !pinned(v) & !replaying(v)
+    ==>
+    begin
+      evict(v);
+      insert(w);
+    endrule;
+  endruleset;
+
+  rule "walk end"
+    walk[w].state = W_INSERT & !walk[w].insert1 & !walk[w].insert2
+  ==>
+  var t: Meta;
+  begin
+    t := walk[w].target;
+    if walk[w].kind = K_UPDATE then
+      if !evict_held(t) then
+        error "walked entry left the eviction buffer";
+      endif;
+      evict_state[t] := E_INFLIGHT;
+    endif;
+    free_walk(w);
+  endrule;
+
+  rule "walk abort end"
+    walk[w].state = W_ABORT & !walk[w].read0 & !walk[w].read1 & !walk[w].read2
+    & !writes_owed(w)
+  ==>
+  begin
+    free_walk(w);
+  endrule;
+endruleset;
 
 -- re-encryption sequencer
 
@@ -1571,100 +2260,152 @@ ruleset p: Page do
     endif;
   endrule;
 
-  rule "memory verify node"
-    verify_state[p] = V_NODE_FETCH
+endruleset;
+
+-- tree reads and writes
+
+ruleset w: WalkSlot do
+  rule "memory walk block read"
+    walk[w].state != W_IDLE & walk[w].read0
   ==>
-  var e: Entry;
   begin
-    if failed then
-      verify_state[p] := V_IDLE;
-      cache_state[p] := C_ABSENT;
-    elsif mem_node != root_node then
-      report_tamper();
-      fill_error(p);
-    else
-      -- a verified ancestor goes only into a free way and only if no copy is on chip
-      if !node_on_chip() & ways_used() < CACHE_WAYS then
-        cache_state[NODE] := C_CLEAN;
-        cache_node := mem_node;
-      endif;
-      e := mem_node[p];
-      if e.written then
-        verify_entry[p] := e;
-        verify_state[p] := V_BLOCK_FETCH;
-      else
-        fill_zero(p);
-      endif;
+    walk[w].read0 := false;
+    if walk[w].state = W_READ then
+      walk[w].block := mem_block[walk[w].target];
     endif;
   endrule;
 
-  rule "memory verify block"
-    verify_state[p] = V_BLOCK_FETCH
+  rule "memory walk level-1 read"
+    walk[w].state != W_IDLE & walk[w].read1
   ==>
   begin
-    if failed then
-      verify_state[p] := V_IDLE;
-      undefine verify_entry[p];
-      cache_state[p] := C_ABSENT;
-    elsif mem_block[p] != verify_entry[p].block then
-      report_tamper();
-      fill_error(p);
-    else
-      fill_block(p, mem_block[p]);
+    walk[w].read1 := false;
+    if walk[w].state = W_READ then
+      walk[w].node1 := mem_node1[path_node1(walk[w].target)];
+    endif;
+  endrule;
+
+  rule "memory walk level-2 read"
+    walk[w].state != W_IDLE & walk[w].read2
+  ==>
+  begin
+    walk[w].read2 := false;
+    if walk[w].state = W_READ then
+      walk[w].node2 := mem_node2;
     endif;
   endrule;
 endruleset;
 
-rule "memory update fetch"
-  update_state = U_FETCH
-==>
+-- The attacker may keep the version that a node write overwrites.
+procedure keep_node1(k: Level1);
 begin
-  if failed then
-    walk_state := B_NONE;
-    finish_update();
-  elsif mem_node != root_node then
-    -- the dirty line can be neither written nor dropped, so fail whatever FAIL_ON_TAMPER says
-    report_tamper();
-    walk_state := B_NONE;
-    finish_update();
-    enter_fail();
-  else
-    walk_node := mem_node;
-    walk_state := B_HELD;
-    update_place := P_WALK;
-    update_state := U_TAG;
-  endif;
-endrule;
+  saved := S_LEVEL1;
+  saved_index := k;
+  saved_node1 := mem_node1[k];
+end;
 
-ruleset m: Meta do
+procedure keep_node2();
+begin
+  saved := S_LEVEL2;
+  saved_node2 := mem_node2;
+end;
+
+function may_keep(keep: boolean): boolean;
+begin
+  return !keep | (attacks > 0 & saved = S_NONE);
+end;
+
+-- With one write ID per level the B goes to the walk that the routing
+-- table names for that ID, which is the last one that wrote with it.
+ruleset q: WalkSlot; keep: boolean do
+  rule "memory node write level 1"
+    q < node_writes1.count & (UNIQUE_WRITE_IDS | q = 0) & may_keep(keep)
+  ==>
+  var e: NodeWrite1; owner: WalkSlot;
+  begin
+    e := node_writes1.entry[q];
+    if keep then keep_node1(e.index); endif;
+    mem_node1[e.index] := e.node;
+    for r: WalkSlot do
+      if r >= q & r + 1 < node_writes1.count then
+        node_writes1.entry[r] := node_writes1.entry[r + 1];
+      endif;
+    endfor;
+    node_writes1.count := node_writes1.count - 1;
+    undefine node_writes1.entry[node_writes1.count];
+    if UNIQUE_WRITE_IDS then
+      owner := e.walk;
+    else
+      owner := write_owner1;
+    endif;
+    if walk[owner].state = W_IDLE then
+      error "node write response for an idle walk";
+    endif;
+    if !walk[owner].write1 then
+      error "node write response for a walk that has no write out";
+    endif;
+    walk[owner].write1 := false;
+    update_progress(owner);
+  endrule;
+
+  rule "memory node write level 2"
+    q < node_writes2.count & (UNIQUE_WRITE_IDS | q = 0) & may_keep(keep)
+  ==>
+  var e: NodeWrite2; owner: WalkSlot;
+  begin
+    e := node_writes2.entry[q];
+    if keep then keep_node2(); endif;
+    mem_node2 := e.node;
+    for r: WalkSlot do
+      if r >= q & r + 1 < node_writes2.count then
+        node_writes2.entry[r] := node_writes2.entry[r + 1];
+      endif;
+    endfor;
+    node_writes2.count := node_writes2.count - 1;
+    undefine node_writes2.entry[node_writes2.count];
+    if UNIQUE_WRITE_IDS then
+      owner := e.walk;
+    else
+      owner := write_owner2;
+    endif;
+    if walk[owner].state = W_IDLE then
+      error "node write response for an idle walk";
+    endif;
+    if !walk[owner].write2 then
+      error "node write response for a walk that has no write out";
+    endif;
+    walk[owner].write2 := false;
+    update_progress(owner);
+  endrule;
+endruleset;
+
+ruleset m: Meta; keep: boolean do
   rule "memory eviction write"
-    evict_state[m] = E_INFLIGHT
+    evict_state[m] = E_INFLIGHT & (!keep | (m >= NODE1_BASE & may_keep(keep)))
   ==>
   begin
     if m < PAGE_COUNT then
       mem_block[m] := evict_block[m];
       undefine evict_block[m];
-    elsif m = NODE then
-      mem_node := evict_node;
-      undefine evict_node;
-    else
+    elsif m < NODE1_BASE then
       mem_mac[m - PAGE_COUNT] := evict_mac[m - PAGE_COUNT];
       undefine evict_mac[m - PAGE_COUNT];
+    elsif m < NODE2 then
+      if keep then keep_node1(m - NODE1_BASE); endif;
+      mem_node1[m - NODE1_BASE] := evict_node1[m - NODE1_BASE];
+      undefine evict_node1[m - NODE1_BASE];
+    else
+      if keep then keep_node2(); endif;
+      mem_node2 := evict_node2;
+      undefine evict_node2;
     endif;
     evict_state[m] := E_NONE;
+    evict_freed();
   endrule;
 endruleset;
 
-rule "memory walk write"
-  walk_state = B_INFLIGHT
-==>
-begin
-  mem_node := walk_node;
-  undefine walk_node;
-  walk_state := B_NONE;
-endrule;
-
--- attacker: one bit flip, or one line rolled back to its reset contents
+-- attacker: one bit flip, a counter block rolled back to its reset
+-- contents, or an old version of a node put back
 
 procedure attack();
 begin
@@ -1684,7 +2425,7 @@ endruleset;
 
 ruleset p: Page do
   rule "replay counter block"
-    attacks > 0 & (mem_block[p].major != 0 | exists s: Slot do mem_block[p].minor[s] != 0 endexists)
+    attacks > 0 & !block_is_zero(mem_block[p])
   ==>
   begin
     zero_block(mem_block[p]);
@@ -1693,10 +2434,20 @@ ruleset p: Page do
 endruleset;
 
 rule "replay node"
-  attacks > 0 & exists p: Page do mem_node[p].written endexists
+  attacks > 0
+  & ((saved = S_LEVEL1 & mem_node1[saved_index] != saved_node1)
+     | (saved = S_LEVEL2 & mem_node2 != saved_node2))
 ==>
 begin
-  zero_node(mem_node);
+  if saved = S_LEVEL1 then
+    mem_node1[saved_index] := saved_node1;
+  else
+    mem_node2 := saved_node2;
+  endif;
+  saved := S_NONE;
+  undefine saved_index;
+  undefine saved_node1;
+  undefine saved_node2;
   attack();
 endrule;
 
@@ -1708,11 +2459,34 @@ endrule;
 
 -- properties
 
+function node_writes_of1(k: Level1): 0..WALK_SLOTS + 1;
+var n: 0..WALK_SLOTS + 1;
+begin
+  n := 0;
+  for q: WalkSlot do
+    if q < node_writes1.count then
+      if node_writes1.entry[q].index = k then n := n + 1; endif;
+    endif;
+  endfor;
+  if evict_state[node1_meta(k)] = E_INFLIGHT then n := n + 1; endif;
+  return n;
+end;
+
+function node_writes_of2(): 0..WALK_SLOTS + 1;
+var n: 0..WALK_SLOTS + 1;
+begin
+  n := node_writes2.count;
+  if evict_state[NODE2] = E_INFLIGHT then n := n + 1; endif;
+  return n;
+end;
+
 invariant "one owner per metadata line"
   forall m: Meta do
     !(cache_state[m] != C_ABSENT & evict_state[m] != E_NONE)
-    & !(m = NODE & walk_state != B_NONE & (cache_state[m] != C_ABSENT | evict_state[m] != E_NONE))
   endforall;
+
+invariant "one write in flight per metadata line"
+  (forall k: Level1 do node_writes_of1(k) <= 1 endforall) & node_writes_of2() <= 1;
 
 invariant "one write in flight per data line"
   forall j: WriteIndex do
@@ -1722,31 +2496,36 @@ invariant "one write in flight per data line"
       endforall
   endforall;
 
-invariant "off-chip node matches the root"
-  attacked | failed | node_on_chip() | !root_written | mem_node = root_node;
-
-invariant "off-chip counter block matches its parent"
-  attacked | failed | forall p: Page do block_matches_parent(p) endforall;
+invariant "tree consistent when quiet"
+  attacked | failed | !tree_quiet() | tree_consistent();
 
 -- scenarios that must stay reachable
 
 cover "held read discards a data read in flight"
-  exists i: ReadIndex do rt[i].state = RT_RUN & rt[i].data = D_STALE endexists;
+  !READS | exists i: ReadIndex do rt[i].state = RT_RUN & rt[i].data = D_STALE endexists;
 
 cover "sequencer rewrites a line"
   seq_state = SQ_WRITE;
 
--- With one page there are too few metadata lines to push the node out of the
--- cache, so these two are reached only in the two-page run.
-cover "update walk fetches an off-chip parent"
-  PAGE_COUNT = 1 | update_state = U_FETCH;
+cover "update walk reads an off-chip parent"
+  exists w: WalkSlot do walk[w].state = W_READ & walk[w].kind = K_UPDATE & walk[w].read1 endexists;
 
-cover "update walk waits for a frozen parent"
-  PAGE_COUNT = 1
-  | (update_state = U_WAIT & (evict_state[NODE] = E_INFLIGHT | walk_state = B_INFLIGHT));
+cover "update walk patches a node on chip"
+  exists w: WalkSlot do
+    walk[w].state = W_UPDATE & walk[w].patch & walk[w].top < ROOT_LEVEL
+  endexists;
 
-cover "update walk writes into a cached parent"
-  update_state = U_TAG & update_place = P_CACHE;
+cover "dirty node leaves through the eviction buffer"
+  exists m: Meta do m >= NODE1_BASE & evict_state[m] != E_NONE endexists;
+
+cover "two walks at once"
+  forall w: WalkSlot do walk[w].state != W_IDLE endforall;
+
+cover "walk waits for an outstanding line"
+  (exists m: Meta do evict_wait[m] endexists) | exists p: Page do verify_state[p] = V_WAIT endexists;
+
+cover "walk starts over after its claims"
+  exists w: WalkSlot do walk[w].state = W_CLAIMED endexists;
 
 cover "engine in fail state"
   failed;
