@@ -229,6 +229,19 @@ Protocol model
      - The line in the decision stage is never picked for write-back in
        that cycle, and a take-back checks that the entry is unissued.
      - pipeline model (rule 22); ``r5``; cache unit testbench
+   * - M6
+     - A dirty counter block's update walk probes its level-1 node on chip.
+       Before its second probe a lookup evicts that node dirty, so the walk
+       meets an outstanding line and waits for an eviction entry to free. If
+       the waiting entry holds up the start of every update walk, the node's
+       own walk never starts and the buffer hangs, even though the node is
+       higher in the tree, because the node entered the buffer after the
+       child's walk had started.
+     - high
+     - An entry that waits for an outstanding line holds up only entries at
+       its level and below, so the highest waiting entry always starts
+       first.
+     - protocol model (``HIGHEST_FIRST``)
 
 Review of the tree engine and re-encryption as built
 ----------------------------------------------------
