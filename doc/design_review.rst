@@ -242,6 +242,16 @@ Protocol model
        its level and below, so the highest waiting entry always starts
        first.
      - protocol model (``HIGHEST_FIRST``)
+   * - M7
+     - With M6's fix, an entry waiting at a high level for an outstanding
+       line still holds up the walks of unrelated entries at its level and
+       below, and the highest-first order holds up lower entries behind an
+       entry that cannot start.
+     - medium
+     - A walk that waits for an outstanding line holds up no other walk,
+       and the highest-first order skips entries that wait. The tree run
+       then passes without ``HIGHEST_FIRST`` as well.
+     - protocol model (tree run)
 
 Review of the tree engine and re-encryption as built
 ----------------------------------------------------

@@ -16,10 +16,14 @@ const
   WALK_SLOTS: 2;
   REQUEST_BUDGET: 2;
   ATTACK_BUDGET: 1;
+  TREE_LEVELS: 2;
 
-  -- The tree run drops reads and partial writes to reach deep walk cases.
+  -- With one tree level the level-2 node stays on chip in place of the
+  -- root and takes no way. The tree run drops reads and partial writes, and
+  -- its attacker only puts back old nodes.
   READS: true;
   PARTIAL_WRITES: true;
+  ATTACK_LINES: true;
 
   -- Each of these rules closes a hazard that the model found. Setting one
   -- false brings its counterexample back.
@@ -413,6 +417,11 @@ end;
 
 -- cache occupancy
 
+function node2_fixed(m: Meta): boolean;
+begin
+  return TREE_LEVELS = 1 & m = NODE2;
+end;
+
 function present(m: Meta): boolean;
 begin
   return cache_state[m] = C_CLEAN | cache_state[m] = C_DIRTY;
@@ -423,7 +432,7 @@ var n: 0..META_COUNT;
 begin
   n := 0;
   for m: Meta do
-    if cache_state[m] != C_ABSENT then n := n + 1; endif;
+    if cache_state[m] != C_ABSENT & !node2_fixed(m) then n := n + 1; endif;
   endfor;
   return n;
 end;
@@ -877,7 +886,7 @@ procedure enter_fail();
 begin
   failed := true;
   for m: Meta do
-    if cache_state[m] != C_FILLING | m < PAGE_COUNT then
+    if (cache_state[m] != C_FILLING | m < PAGE_COUNT) & !node2_fixed(m) then
       cache_state[m] := C_ABSENT;
     endif;
     if evict_state[m] = E_QUEUED | evict_state[m] = E_LOCKED then
@@ -896,7 +905,7 @@ begin
   undefine cache_block;
   undefine cache_mac;
   undefine cache_node1;
-  undefine cache_node2;
+  if TREE_LEVELS = 2 then undefine cache_node2; endif;
   for m: Meta do evict_wait[m] := false; endfor;
   for p: Page do verify_state[p] := V_IDLE; endfor;
 
@@ -1081,7 +1090,7 @@ end;
 
 function victim_ok(v: Meta; m: Meta): boolean;
 begin
-  if !present(v) | pinned(v) | replaying(v) then
+  if !present(v) | pinned(v) | replaying(v) | node2_fixed(v) then
     return false;
   endif;
   if cache_state[v] = C_DIRTY & evict_state[m] != E_QUEUED & evicts_used() = EVICT_ENTRIES then
@@ -1288,6 +1297,10 @@ begin
   undefine cache_mac;
   undefine cache_node1;
   undefine cache_node2;
+  if TREE_LEVELS = 1 then
+    cache_state[NODE2] := C_DIRTY;
+    cache_node2 := mem_node2;
+  endif;
   undefine evict_block;
   undefine evict_mac;
   undefine evict_node1;
@@ -1686,18 +1699,13 @@ begin
   return tree_line(m) & evict_state[m] = E_QUEUED & !walking(m);
 end;
 
+-- An entry that met an outstanding line waits outside the slots until an
+-- eviction entry frees, and holds up no other walk meanwhile. Holding other
+-- starts behind it hangs, because the line it met may wait for a walk too.
 function higher_waiting(t: Meta): boolean;
 begin
-  return exists m: Meta do waiting_for_walk(m) & level_of(m) > level_of(t) endexists;
-end;
-
--- An entry that met an outstanding line holds the start of update walks
--- until an eviction entry frees. In order, it holds up only entries at its
--- level and below.
-function start_held(t: Meta): boolean;
-begin
   return exists m: Meta do
-           evict_wait[m] & (!HIGHEST_FIRST | level_of(m) >= level_of(t))
+           waiting_for_walk(m) & !evict_wait[m] & level_of(m) > level_of(t)
          endexists;
 end;
 
@@ -1770,7 +1778,7 @@ endruleset;
 
 ruleset t: Meta do
   rule "update walk probe"
-    waiting_for_walk(t) & !start_held(t) & !failed & free_slot()
+    waiting_for_walk(t) & !evict_wait[t] & !failed & free_slot()
     & !(HIGHEST_FIRST & higher_waiting(t))
   ==>
   var top: Level;
@@ -2415,7 +2423,7 @@ end;
 
 ruleset l: Line do
   rule "flip data"
-    attacks > 0
+    ATTACK_LINES & attacks > 0
   ==>
   begin
     mem_data[l].corrupt := true;
@@ -2425,7 +2433,7 @@ endruleset;
 
 ruleset p: Page do
   rule "replay counter block"
-    attacks > 0 & !block_is_zero(mem_block[p])
+    ATTACK_LINES & attacks > 0 & !block_is_zero(mem_block[p])
   ==>
   begin
     zero_block(mem_block[p]);
@@ -2507,8 +2515,10 @@ cover "held read discards a data read in flight"
 cover "sequencer rewrites a line"
   seq_state = SQ_WRITE;
 
+-- With one page no lookup evicts the dirty counter block, so no update walk
+-- of it starts.
 cover "update walk reads an off-chip parent"
-  exists w: WalkSlot do walk[w].state = W_READ & walk[w].kind = K_UPDATE & walk[w].read1 endexists;
+  PAGE_COUNT = 1 | exists w: WalkSlot do walk[w].state = W_READ & walk[w].kind = K_UPDATE & walk[w].read1 endexists;
 
 cover "update walk patches a node on chip"
   exists w: WalkSlot do

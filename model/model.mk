@@ -4,17 +4,25 @@ MODEL_DIR ?= model
 MODEL_BUILD ?= build/model
 MODEL_CC ?= cc
 MODEL_THREADS ?= 4
-MODEL_TIMEOUT ?= 600
+MODEL_TIMEOUT ?= 300
 
-# The full message-level model does not finish within five minutes, so only
-# its tree cut is run, without reads, partial writes or the attacker. The
-# split tree puts each page under its own level-1 node.
+# The message-level model runs at two sizes, because the full model does not
+# finish within five minutes. The request run keeps reads, partial writes and
+# the attacker over one tree level, one walk slot and one page. The tree run
+# keeps two tree levels and node replay, with full writes only. The split
+# tree puts each page under its own level-1 node and is used only for a
+# counterexample.
+MODEL_REQUEST := -e 's/^  TREE_LEVELS: 2;/  TREE_LEVELS: 1;/' \
+                 -e 's/^  WALK_SLOTS: 2;/  WALK_SLOTS: 1;/' \
+                 -e 's/^  LINE_COUNT: 3;/  LINE_COUNT: 2;/' \
+                 -e 's/^  PAGE_COUNT: 2;/  PAGE_COUNT: 1;/'
 MODEL_TREE := -e 's/^  READS: true;/  READS: false;/' \
               -e 's/^  PARTIAL_WRITES: true;/  PARTIAL_WRITES: false;/' \
-              -e 's/^  ATTACK_BUDGET: 1;/  ATTACK_BUDGET: 0;/'
-MODEL_SPLIT := -e 's/^  LEVEL1_COUNT: 1;/  LEVEL1_COUNT: 2;/'
+              -e 's/^  ATTACK_LINES: true;/  ATTACK_LINES: false;/'
+MODEL_SPLIT := -e 's/^  LEVEL1_COUNT: 1;/  LEVEL1_COUNT: 2;/' \
+               -e 's/^  ATTACK_BUDGET: 1;/  ATTACK_BUDGET: 0;/'
 
-MODEL_RUNS := bm_protocol_tree bm_pipeline
+MODEL_RUNS := bm_protocol_request bm_protocol_tree bm_pipeline
 
 # A cycle of the pipeline model may leave the state unchanged, so it is checked
 # for stuttering. The protocol models are checked for states with no rule left.
@@ -38,12 +46,14 @@ model: $(addprefix $(MODEL_BUILD)/,$(addsuffix .m,$(MODEL_RUNS)))
 	  grep 'states, .* rules fired' $(MODEL_BUILD)/$$run.log; \
 	done
 
-$(MODEL_BUILD)/bm_protocol.m: $(MODEL_DIR)/bm_protocol.m | $(MODEL_BUILD)
-	cp $< $@
+$(MODEL_BUILD)/bm_protocol_request.m: $(MODEL_DIR)/bm_protocol.m | $(MODEL_BUILD)
+	sed $(MODEL_REQUEST) $< > $@
+	grep -q '^  TREE_LEVELS: 1;' $@
+	grep -q '^  PAGE_COUNT: 1;' $@
 
 $(MODEL_BUILD)/bm_protocol_tree.m: $(MODEL_DIR)/bm_protocol.m | $(MODEL_BUILD)
 	sed $(MODEL_TREE) $< > $@
-	grep -q '^  ATTACK_BUDGET: 0;' $@
+	grep -q '^  ATTACK_LINES: false;' $@
 
 $(MODEL_BUILD)/bm_protocol_split.m: $(MODEL_DIR)/bm_protocol.m | $(MODEL_BUILD)
 	sed $(MODEL_TREE) $(MODEL_SPLIT) $< > $@
@@ -55,34 +65,37 @@ $(MODEL_BUILD)/bm_pipeline.m: $(MODEL_DIR)/bm_pipeline.m | $(MODEL_BUILD)
 $(MODEL_BUILD):
 	mkdir -p $@
 
-# Each hazard switch turned off must make its run fail. The rules of the
-# request side need reads and partial writes, so they are turned off in the
-# full model, which fails long before it would run out of time. Node writes
-# of two walks meet only under two level-1 nodes. INSERT_AFTER_B is left out,
-# because the tree run finds no counterexample without it.
-MODEL_SWITCHES := bm_protocol:HOLD_ISSUED_READS bm_protocol:RELEASE_ON_CHECK_INPUTS \
-                  bm_protocol:SKIP_FAILED_LINES bm_protocol:REDO_HELD_MERGE \
+# Each item names the run at whose size the switch, turned off, must give a
+# counterexample. Node writes of two walks meet only under two level-1 nodes.
+# HIGHEST_FIRST and INSERT_AFTER_B give none at any size run so far.
+MODEL_SWITCHES := bm_protocol_request:HOLD_ISSUED_READS \
+                  bm_protocol_request:RELEASE_ON_CHECK_INPUTS \
+                  bm_protocol_request:SKIP_FAILED_LINES \
+                  bm_protocol_request:REDO_HELD_MERGE \
                   bm_protocol_tree:LOCK_WALKED_ENTRY bm_protocol_tree:CLAIM_PATH \
                   bm_protocol_tree:PROBE_AFTER_CLAIM bm_protocol_tree:PIN_PATCHED_NODE \
-                  bm_protocol_tree:WAIT_OUTSTANDING bm_protocol_tree:HIGHEST_FIRST \
+                  bm_protocol_tree:WAIT_OUTSTANDING \
                   bm_protocol_split:UNIQUE_WRITE_IDS \
                   bm_pipeline:TAG_BYPASS \
                   bm_pipeline:STAGE_COMPARE bm_pipeline:TAKE_BACK_RECHECK
 
 .PHONY: model-counterexamples
-model-counterexamples: $(MODEL_BUILD)/bm_protocol.m $(MODEL_BUILD)/bm_protocol_tree.m \
-                       $(MODEL_BUILD)/bm_protocol_split.m $(MODEL_BUILD)/bm_pipeline.m
-	@set -e; for item in $(MODEL_SWITCHES); do \
-	  run=$${item%%:*}; switch=$${item##*:}; out=$(MODEL_BUILD)/$${run}_no_$$switch; \
-	  case $$run in bm_pipeline) deadlock=stuttering ;; *) deadlock=stuck ;; esac; \
-	  sed "s/^  $$switch: true;/  $$switch: false;/" $(MODEL_BUILD)/$$run.m > $$out.m; \
-	  grep -q "^  $$switch: false;" $$out.m; \
-	  rumur --threads $(MODEL_THREADS) --deadlock-detection $$deadlock --output $$out.c $$out.m; \
-	  $(MODEL_CC) -O2 -mcx16 -o $$out $$out.c -lpthread; \
-	  timeout $(MODEL_TIMEOUT) $$out > $$out.log 2>&1 || true; \
-	  if grep -q 'error(s) found' $$out.log && grep -q 'error trace for' $$out.log; then \
-	    echo "$$run without $$switch: $$(grep -m1 -A2 'error trace for' $$out.log | tail -n 1 | sed 's/^[[:space:]]*//')"; \
-	  else \
-	    echo "$$run without $$switch: no counterexample"; exit 1; \
-	  fi; \
-	done
+model-counterexamples: $(addprefix model-without-,$(subst :,-no-,$(MODEL_SWITCHES)))
+
+# One target per switch, so that make -j2 runs two of them at once
+model-without-%: $(MODEL_BUILD)/bm_protocol_request.m $(MODEL_BUILD)/bm_protocol_tree.m \
+                 $(MODEL_BUILD)/bm_protocol_split.m $(MODEL_BUILD)/bm_pipeline.m
+	@set -e; item=$*; run=$${item%%-no-*}; switch=$${item##*-no-}; \
+	out=$(MODEL_BUILD)/$${run}_no_$$switch; \
+	case $$run in bm_pipeline) deadlock=stuttering ;; *) deadlock=stuck ;; esac; \
+	sed "s/^  $$switch: true;/  $$switch: false;/" $(MODEL_BUILD)/$$run.m > $$out.m; \
+	grep -q "^  $$switch: false;" $$out.m; \
+	rumur --threads $(MODEL_THREADS) --deadlock-detection $$deadlock --output $$out.c $$out.m; \
+	$(MODEL_CC) -O2 -mcx16 -o $$out $$out.c -lpthread; \
+	timeout $(MODEL_TIMEOUT) $$out > $$out.log 2>&1 || true; \
+	if grep -q 'error(s) found' $$out.log && grep -q 'error trace for' $$out.log; then \
+	  echo "$$run without $$switch: $$(grep -m1 -A2 'error trace for' $$out.log | tail -n 1 | sed 's/^[[:space:]]*//')"; \
+	  grep 'states, .* rules fired' $$out.log || true; \
+	else \
+	  echo "$$run without $$switch: no counterexample"; exit 1; \
+	fi
