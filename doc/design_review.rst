@@ -248,10 +248,15 @@ Protocol model
        below, and the highest-first order holds up lower entries behind an
        entry that cannot start.
      - medium
-     - A walk that waits for an outstanding line holds up no other walk,
-       and the highest-first order skips entries that wait. The tree run
-       then passes without ``HIGHEST_FIRST`` as well.
-     - protocol model (tree run)
+     - In the model, a walk that waits for an outstanding line holds up no
+       other walk, and the highest-first order skips entries that wait. The
+       tree run then passes without ``HIGHEST_FIRST`` as well. The RTL keeps
+       M6's rule: the cache offers one waiting entry at a time, highest
+       first, so a waiting entry delays others at its level and below until
+       an eviction entry frees. That costs time but cannot hang, because a
+       line that an entry waits for is its ancestor and is offered first.
+       Listed as a known issue.
+     - protocol model (tree run), ``tree_wb_dirty_parent_in_evict``
 
 Review of the tree engine and re-encryption as built
 ----------------------------------------------------
