@@ -1,47 +1,73 @@
-# Whole request tracker at 4 read trackers, two of its write trackers in use and two IDs.
-# bmc: free counter, pad, MAC, cache and memory sides, bounded at 10 cycles (steps 0 to 9), run
-# by make formal. The other tasks are run by hand.
-# deep: the bmc task at 12 cycles. cover: the free-side cases are reachable. A read behind a
-# pending write to its line is accepted at step 4, a write's first counter request comes at
-# step 7, the first OKAY B at step 10 and a write's first increment at step 11.
-# progress: prompt sides and one request, raised in steps 1 to 3 and taken by step 4, answered
-# within 16 cycles, bounded at 21 cycles. It fails: a write with half strobes on a beat has no
-# B 16 cycles after it was taken.
-# sequence: prompt sides and two requests, a write, its increment and a read of its line accepted
-# behind it and answered. Not reached within 36 cycles.
+# Whole request tracker. make formal runs bmc, order_bmc and progress_short, the others are by hand.
+# bmc: 4 read trackers, two write trackers in use, two IDs, free counter, pad, MAC, cache and
+# memory sides, bounded at 10 cycles. deep: the same at 12 cycles. cover: its cases are reachable.
+# The other tasks have prompt sides (every side answers in the first cycle it may), 2 read
+# trackers, ID 0, one protected and one pass-through line and one write at a time.
+# sequence: a single-beat write, its increment (step 10) and a read of its line accepted behind
+# it (step 3) and answered. The write's B comes at step 39 and the read is not answered within
+# 40 cycles, so the task fails. order_bmc: the ordering checks of the same build, 16 cycles.
+# latency: one request of any kind, to see its response. progress_short: one request, taken by
+# step 4, bounds of 16 cycles for a protected read, 8 for a pass-through read and 12 for a
+# pass-through write, proved at 21 cycles. progress: the same with 40 for a full write and 52
+# for a partial write, which needs 57 cycles and has not been run to the end.
 [tasks]
 bmc default
-progress
 deep
 cover
 sequence
+order_bmc
+latency
+progress_short
+progress
 
 [options]
 bmc: mode bmc
 bmc: depth 10
-progress: mode bmc
-progress: depth 21
 deep: mode bmc
 deep: depth 12
 cover: mode cover
 cover: depth 16
 sequence: mode cover
 sequence: depth 40
+order_bmc: mode bmc
+order_bmc: depth 16
+latency: mode cover
+latency: depth 40
+progress_short: mode bmc
+progress_short: depth 21
+progress: mode bmc
+progress: depth 57
 
 [engines]
 bmc: abc bmc3
-progress: abc bmc3
 deep: abc bmc3
 cover: smtbmc yices
 sequence: smtbmc yices
+order_bmc: abc bmc3
+latency: smtbmc yices
+progress_short: abc bmc3
+progress: abc bmc3
 
 [script]
 bmc: read_slang --no-synthesis-define -G NUM_READ_TRACKERS=4 bm_pkg.sv bm_ram_pkg.sv bm_trk_pkg.sv bm_clock_gate_open.sv bm_rr_arb.sv bm_fifo.sv bm_ram_1r1w.sv bm_trk_cfg.sv bm_trk_pick.sv bm_trk_intake.sv bm_trk_read_service.sv bm_trk_rresp.sv bm_trk_read_issue.sv bm_trk_read.sv bm_trk_wdata.sv bm_trk_write_service.sv bm_trk_write_slot.sv bm_trk_write.sv bm_req_tracker.sv bm_req_tracker_full_props.sv --top bm_req_tracker_full_props
 deep: read_slang --no-synthesis-define -G NUM_READ_TRACKERS=4 bm_pkg.sv bm_ram_pkg.sv bm_trk_pkg.sv bm_clock_gate_open.sv bm_rr_arb.sv bm_fifo.sv bm_ram_1r1w.sv bm_trk_cfg.sv bm_trk_pick.sv bm_trk_intake.sv bm_trk_read_service.sv bm_trk_rresp.sv bm_trk_read_issue.sv bm_trk_read.sv bm_trk_wdata.sv bm_trk_write_service.sv bm_trk_write_slot.sv bm_trk_write.sv bm_req_tracker.sv bm_req_tracker_full_props.sv --top bm_req_tracker_full_props
 cover: read_slang --no-synthesis-define -G NUM_READ_TRACKERS=4 bm_pkg.sv bm_ram_pkg.sv bm_trk_pkg.sv bm_clock_gate_open.sv bm_rr_arb.sv bm_fifo.sv bm_ram_1r1w.sv bm_trk_cfg.sv bm_trk_pick.sv bm_trk_intake.sv bm_trk_read_service.sv bm_trk_rresp.sv bm_trk_read_issue.sv bm_trk_read.sv bm_trk_wdata.sv bm_trk_write_service.sv bm_trk_write_slot.sv bm_trk_write.sv bm_req_tracker.sv bm_req_tracker_full_props.sv --top bm_req_tracker_full_props
-progress: read_slang --no-synthesis-define -DPROMPT_SIDES -DREQUEST_LIMIT=1 -DREQUEST_WINDOW=3 -DREAD_BOUND=16 -DWRITE_BOUND=16 -G NUM_READ_TRACKERS=4 bm_pkg.sv bm_ram_pkg.sv bm_trk_pkg.sv bm_clock_gate_open.sv bm_rr_arb.sv bm_fifo.sv bm_ram_1r1w.sv bm_trk_cfg.sv bm_trk_pick.sv bm_trk_intake.sv bm_trk_read_service.sv bm_trk_rresp.sv bm_trk_read_issue.sv bm_trk_read.sv bm_trk_wdata.sv bm_trk_write_service.sv bm_trk_write_slot.sv bm_trk_write.sv bm_req_tracker.sv bm_req_tracker_full_props.sv --top bm_req_tracker_full_props
-sequence: read_slang --no-synthesis-define -DPROMPT_SIDES -DREQUEST_LIMIT=2 -DREQUEST_WINDOW=3 -DREAD_BOUND=255 -DWRITE_BOUND=255 -G NUM_READ_TRACKERS=4 bm_pkg.sv bm_ram_pkg.sv bm_trk_pkg.sv bm_clock_gate_open.sv bm_rr_arb.sv bm_fifo.sv bm_ram_1r1w.sv bm_trk_cfg.sv bm_trk_pick.sv bm_trk_intake.sv bm_trk_read_service.sv bm_trk_rresp.sv bm_trk_read_issue.sv bm_trk_read.sv bm_trk_wdata.sv bm_trk_write_service.sv bm_trk_write_slot.sv bm_trk_write.sv bm_req_tracker.sv bm_req_tracker_full_props.sv --top bm_req_tracker_full_props
+sequence: read_slang --no-synthesis-define -DPROMPT_SIDES -DSMALL_REQUESTS -G NUM_READ_TRACKERS=2 -DSINGLE_BEAT -DREQUEST_LIMIT=2 -DREQUEST_WINDOW=3 -DREAD_BOUND=255 -DPASS_READ_BOUND=255 -DFULL_WRITE_BOUND=255 -DPARTIAL_WRITE_BOUND=255 -DPASS_WRITE_BOUND=255 bm_pkg.sv bm_ram_pkg.sv bm_trk_pkg.sv bm_clock_gate_open.sv bm_rr_arb.sv bm_fifo.sv bm_ram_1r1w_free.sv bm_trk_cfg.sv bm_trk_pick.sv bm_trk_intake.sv bm_trk_read_service.sv bm_trk_rresp.sv bm_trk_read_issue.sv bm_trk_read.sv bm_trk_wdata.sv bm_trk_write_service.sv bm_trk_write_slot.sv bm_trk_write.sv bm_req_tracker.sv bm_req_tracker_full_props.sv --top bm_req_tracker_full_props
+order_bmc: read_slang --no-synthesis-define -DPROMPT_SIDES -DSMALL_REQUESTS -G NUM_READ_TRACKERS=2 -DSINGLE_BEAT -DREQUEST_LIMIT=2 -DREQUEST_WINDOW=3 -DREAD_BOUND=255 -DPASS_READ_BOUND=255 -DFULL_WRITE_BOUND=255 -DPARTIAL_WRITE_BOUND=255 -DPASS_WRITE_BOUND=255 bm_pkg.sv bm_ram_pkg.sv bm_trk_pkg.sv bm_clock_gate_open.sv bm_rr_arb.sv bm_fifo.sv bm_ram_1r1w_free.sv bm_trk_cfg.sv bm_trk_pick.sv bm_trk_intake.sv bm_trk_read_service.sv bm_trk_rresp.sv bm_trk_read_issue.sv bm_trk_read.sv bm_trk_wdata.sv bm_trk_write_service.sv bm_trk_write_slot.sv bm_trk_write.sv bm_req_tracker.sv bm_req_tracker_full_props.sv --top bm_req_tracker_full_props
+latency: read_slang --no-synthesis-define -DPROMPT_SIDES -DSMALL_REQUESTS -G NUM_READ_TRACKERS=2 -DREQUEST_LIMIT=1 -DREQUEST_WINDOW=3 -DREAD_BOUND=255 -DPASS_READ_BOUND=255 -DFULL_WRITE_BOUND=255 -DPARTIAL_WRITE_BOUND=255 -DPASS_WRITE_BOUND=255 bm_pkg.sv bm_ram_pkg.sv bm_trk_pkg.sv bm_clock_gate_open.sv bm_rr_arb.sv bm_fifo.sv bm_ram_1r1w_free.sv bm_trk_cfg.sv bm_trk_pick.sv bm_trk_intake.sv bm_trk_read_service.sv bm_trk_rresp.sv bm_trk_read_issue.sv bm_trk_read.sv bm_trk_wdata.sv bm_trk_write_service.sv bm_trk_write_slot.sv bm_trk_write.sv bm_req_tracker.sv bm_req_tracker_full_props.sv --top bm_req_tracker_full_props
+progress_short: read_slang --no-synthesis-define -DPROMPT_SIDES -DSMALL_REQUESTS -G NUM_READ_TRACKERS=2 -DREQUEST_LIMIT=1 -DREQUEST_WINDOW=3 -DREAD_BOUND=16 -DPASS_READ_BOUND=8 -DFULL_WRITE_BOUND=40 -DPARTIAL_WRITE_BOUND=52 -DPASS_WRITE_BOUND=12 bm_pkg.sv bm_ram_pkg.sv bm_trk_pkg.sv bm_clock_gate_open.sv bm_rr_arb.sv bm_fifo.sv bm_ram_1r1w_free.sv bm_trk_cfg.sv bm_trk_pick.sv bm_trk_intake.sv bm_trk_read_service.sv bm_trk_rresp.sv bm_trk_read_issue.sv bm_trk_read.sv bm_trk_wdata.sv bm_trk_write_service.sv bm_trk_write_slot.sv bm_trk_write.sv bm_req_tracker.sv bm_req_tracker_full_props.sv --top bm_req_tracker_full_props
+progress: read_slang --no-synthesis-define -DPROMPT_SIDES -DSMALL_REQUESTS -G NUM_READ_TRACKERS=2 -DREQUEST_LIMIT=1 -DREQUEST_WINDOW=3 -DREAD_BOUND=16 -DPASS_READ_BOUND=8 -DFULL_WRITE_BOUND=40 -DPARTIAL_WRITE_BOUND=52 -DPASS_WRITE_BOUND=12 bm_pkg.sv bm_ram_pkg.sv bm_trk_pkg.sv bm_clock_gate_open.sv bm_rr_arb.sv bm_fifo.sv bm_ram_1r1w_free.sv bm_trk_cfg.sv bm_trk_pick.sv bm_trk_intake.sv bm_trk_read_service.sv bm_trk_rresp.sv bm_trk_read_issue.sv bm_trk_read.sv bm_trk_wdata.sv bm_trk_write_service.sv bm_trk_write_slot.sv bm_trk_write.sv bm_req_tracker.sv bm_req_tracker_full_props.sv --top bm_req_tracker_full_props
 prep -top bm_req_tracker_full_props
+sequence: flatten
+sequence: setundef -undriven -anyseq w:*free_data*
+order_bmc: flatten
+order_bmc: setundef -undriven -anyseq w:*free_data*
+latency: flatten
+latency: setundef -undriven -anyseq w:*free_data*
+progress_short: flatten
+progress_short: setundef -undriven -anyseq w:*free_data*
+progress: flatten
+progress: setundef -undriven -anyseq w:*free_data*
 memory_map
 opt -fast
 
@@ -53,6 +79,7 @@ bm_clock_gate_open.sv
 ../rtl/bm_rr_arb.sv
 ../rtl/bm_fifo.sv
 ../rtl/bm_ram_1r1w.sv
+bm_ram_1r1w_free.sv
 ../rtl/bm_trk_cfg.sv
 ../rtl/bm_trk_pick.sv
 ../rtl/bm_trk_intake.sv

@@ -884,11 +884,50 @@ module bm_req_tracker_full_props
     assume (s_axi_wstrb_i == '1 || s_axi_wstrb_i == AXI_STRB_W'(16'h00ff));
     assume (!s_axi_arvalid_i || ar_hold_q || window_open);
     assume (!s_axi_awvalid_i || aw_hold_q || window_open);
+
+    // a four-beat write covers its line
+    assume (!s_axi_wvalid_i || w_len_q[0] != 2'd3 || s_axi_wstrb_i == '1);
+
+`ifdef SMALL_REQUESTS
+    // ID 0, one protected and one pass-through line, one write at a time, data zero
+    assume (s_axi_arid_i == '0);
+    assume (s_axi_awid_i == '0);
+    assume (ar_line == LINE_A || ar_line == LINE_PASS);
+    assume (aw_line == LINE_A || aw_line == LINE_PASS);
+    assume (!s_axi_awvalid_i || aw_hold_q || writes_open == '0);
+    assume (s_axi_wdata_i == '0);
+    assume (mem_data_r_i.data == '0);
+    assume (pad_trk_rsp_i.pad == '0);
+    assume (mac_trk_gen_rsp_i.tag == '0);
+    assume (cache_trk_rsp_i.rdata == '0);
+`endif
+`ifdef SINGLE_BEAT
+    assume (s_axi_arlen_i == '0);
+    assume (s_axi_awlen_i == '0);
+`endif
   end
 
-  // Progress: the oldest open read and write of each ID are answered within their bounds
+  // Progress: the oldest open read and write of each ID are answered within the bound of its kind
   localparam int unsigned READ_BOUND = `READ_BOUND;
-  localparam int unsigned WRITE_BOUND = `WRITE_BOUND;
+  localparam int unsigned PASS_READ_BOUND = `PASS_READ_BOUND;
+  localparam int unsigned FULL_WRITE_BOUND = `FULL_WRITE_BOUND;
+  localparam int unsigned PARTIAL_WRITE_BOUND = `PARTIAL_WRITE_BOUND;
+  localparam int unsigned PASS_WRITE_BOUND = `PASS_WRITE_BOUND;
+
+  typedef enum logic [1:0] {
+    KIND_PASS    = 2'd0,
+    KIND_FULL    = 2'd1,
+    KIND_PARTIAL = 2'd2
+  } kind_e;
+
+  kind_e read_kind;
+  kind_e write_kind;
+  kind_e [IDS-1:0][READ_QUEUE-1:0] read_kind_q;
+  kind_e [IDS-1:0][WRITES-1:0] write_kind_q;
+
+  // a protected read is of the full kind, since it always reads its whole line
+  assign read_kind  = ar_protected ? KIND_FULL : KIND_PASS;
+  assign write_kind = !aw_protected ? KIND_PASS : s_axi_awlen_i == 8'd3 ? KIND_FULL : KIND_PARTIAL;
 
   logic [7:0] time_q;
   logic [IDS-1:0][READ_QUEUE-1:0][7:0] read_time_q;
@@ -908,16 +947,28 @@ module bm_req_tracker_full_props
       time_q <= '0;
       read_time_q <= '0;
       write_time_q <= '0;
+      read_kind_q <= '{default: KIND_PASS};
+      write_kind_q <= '{default: KIND_PASS};
     end else begin
       if (time_q != '1) time_q <= time_q + 1'b1;
       for (int id = 0; id < IDS; id++) begin
         if (read_pop[id]) begin
-          for (int k = 0; k < READ_QUEUE - 1; k++) read_time_q[id][k] <= read_time_q[id][k+1];
+          for (int k = 0; k < READ_QUEUE - 1; k++) begin
+            read_time_q[id][k] <= read_time_q[id][k+1];
+            read_kind_q[id][k] <= read_kind_q[id][k+1];
+          end
         end
-        if (read_push[id]) read_time_q[id][read_count_q[id]-(read_pop[id]?1 : 0)] <= time_q;
-        if (write_pop[id]) write_time_q[id][0] <= write_time_q[id][1];
+        if (read_push[id]) begin
+          read_time_q[id][read_count_q[id]-(read_pop[id]?1 : 0)] <= time_q;
+          read_kind_q[id][read_count_q[id]-(read_pop[id]?1 : 0)] <= read_kind;
+        end
+        if (write_pop[id]) begin
+          write_time_q[id][0] <= write_time_q[id][1];
+          write_kind_q[id][0] <= write_kind_q[id][1];
+        end
         if (aw_fire && s_axi_awid_i[0] == id[0]) begin
           write_time_q[id][write_count_q[id]-(write_pop[id]?1 : 0)] <= time_q;
+          write_kind_q[id][write_count_q[id]-(write_pop[id]?1 : 0)] <= write_kind;
         end
       end
     end
@@ -931,11 +982,33 @@ module bm_req_tracker_full_props
         assert (!s_axi_awvalid_i || s_axi_awready);
       end
       for (int id = 0; id < IDS; id++) begin
-        assert (read_count_q[id] == '0 || read_age[id] < 8'(READ_BOUND));
-        assert (write_count_q[id] == '0 || write_age[id] < 8'(WRITE_BOUND));
+        if (read_count_q[id] != '0) begin
+          if (read_kind_q[id][0] == KIND_PASS) assert (read_age[id] < 8'(PASS_READ_BOUND));
+          if (read_kind_q[id][0] == KIND_FULL) assert (read_age[id] < 8'(READ_BOUND));
+        end
+        if (write_count_q[id] != '0) begin
+          if (write_kind_q[id][0] == KIND_PASS) assert (write_age[id] < 8'(PASS_WRITE_BOUND));
+          if (write_kind_q[id][0] == KIND_FULL) assert (write_age[id] < 8'(FULL_WRITE_BOUND));
+          if (write_kind_q[id][0] == KIND_PARTIAL) begin
+            assert (write_age[id] < 8'(PARTIAL_WRITE_BOUND));
+          end
+        end
       end
     end
   end
+
+`ifndef SINGLE_BEAT
+  // Responses of each kind, for the bounds above
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      cover (r_last_fire && read_kind_q[r_id][0] == KIND_PASS);
+      cover (r_last_fire && read_kind_q[r_id][0] == KIND_FULL);
+      cover (b_fire && write_kind_q[s_axi_bid[0]][0] == KIND_PASS);
+      cover (b_fire && write_kind_q[s_axi_bid[0]][0] == KIND_FULL);
+      cover (b_fire && write_kind_q[s_axi_bid[0]][0] == KIND_PARTIAL);
+    end
+  end
+`endif
 `endif
 
   // Properties

@@ -1,5 +1,6 @@
-// Request tracker response-time checker binding. The testbench's memory and engines answer far
-// later than one cycle, so the bounds here are those of the slowest test, not the proof's.
+// Request tracker response-time checker binding. The formal bounds (8 to 52 cycles by request
+// kind) hold only when every side answers in the next cycle. The testbench's memory and engines
+// answer far later, so the bounds here are those of the slowest test instead.
 bind bm_req_tracker bm_req_tracker_progress_checker #(
     .READ_BOUND (20000),
     .WRITE_BOUND(20000)

@@ -158,11 +158,15 @@ of the test plan are in `dv/coverage/` (53 of 53 hit).
 tracker intake's allocation and same-line dependencies (unbounded) and its
 per-ID order (bounded at 14 cycles), the whole request tracker with 4 read
 trackers, 2 write trackers in use and 2 IDs (response count, per-ID order
-and same-line order, bounded at 10 cycles), the metadata cache's miss
-registers (one fetch and one fill per miss, unbounded) and, with the replay
-store behind them, one replay per merged request (unbounded). Every
-property is also a concurrent assertion in a bound checker that the
-simulator runs. Response time within a bound is checked only in simulation.
+and same-line order, bounded at 10 cycles), the same checks on a build with
+2 read trackers and sides that answer in the next cycle (bounded at 16
+cycles, which reaches a write's counter increment), the response time of a
+read and a pass-through write on that build (bounded at 21 cycles), the
+metadata cache's miss registers (one fetch and one fill per miss, unbounded)
+and, with the replay store behind them, one replay per merged request
+(unbounded). Every property is also a concurrent assertion in a bound
+checker that the simulator runs. The response time of a protected write is
+checked only in simulation.
 
 The mutant table (`dv/mutants/mutants.tsv`) holds 30 deliberate test bugs,
 each applied to a copy of the RTL and run against its named test by
@@ -252,10 +256,12 @@ have no reset.
   The tree engine's layout has 660 router DRC violations on M4 at the pin
   edges of its two fakeregfile_128x64 macros. The top-level glue is not laid
   out.
-- Formal: the whole-tracker proof is bounded at 10 cycles in `make formal`
-  (12 cycles by hand, 30 minutes), which does not reach a write's counter
-  increment. There is no proof of progress within a bound, and "one response
-  per merged request" of the miss registers is checked only in simulation.
+- Formal: no proof reaches a read that waits behind a same-line write and is
+  then answered, which needs at least 41 cycles (the cover search stopped at
+  40 after 20 minutes). Response time within a bound is proved for reads and
+  pass-through writes only. The derived bounds of a full and a partial
+  protected write (40 and 52 cycles) need 45 and 57 cycles of proof, which
+  was not run to the end.
 - Mutants: M018's equivalence proof was made for a 4 KiB cache before the
   tags moved into a RAM. `make mutant-proof ID=M018 PARAMS=CACHE_KB=4` was run again on the new lookup and proves it equivalent; the 16 KiB proof does not finish in 30 minutes.
 - Coverage: `bm_trk_write.sv` is at 87.5% of its lines, below the 90% that
