@@ -143,6 +143,8 @@ module bm_meta_cache
   logic evict_free_found;
   logic [ENTRY_W-1:0] evict_free_index;
   logic evict_freed;
+  logic copy_done_valid;
+  logic [ENTRY_W-1:0] copy_done_entry;
   logic evict_fault_valid;
   line_addr_t evict_fault_line;
 
@@ -163,6 +165,7 @@ module bm_meta_cache
   logic commit_bounce;
   logic commit_answer;
   logic commit_unpin;
+  logic commit_evict;
   logic update_valid;
   logic [WAY_W-1:0] update_way;
   logic update_line_valid;
@@ -212,6 +215,9 @@ module bm_meta_cache
       .evict_match_i       (evict_match),
       .evict_match_queued_i(evict_match_queued),
       .evict_free_found_i  (evict_free_found),
+      .evict_free_index_i  (evict_free_index),
+      .copy_done_valid_i   (copy_done_valid),
+      .copy_done_entry_i   (copy_done_entry),
       .pool_free_found_i   (pool_free_found),
       .has_waiters_i       (has_waiters),
       .last_waiter_i       (last_waiter),
@@ -225,6 +231,7 @@ module bm_meta_cache
       .commit_bounce_o     (commit_bounce),
       .commit_answer_o     (commit_answer),
       .commit_unpin_o      (commit_unpin),
+      .commit_evict_o      (commit_evict),
       .op_node_o           (op_node),
       .op_prefetch_o       (op_prefetch),
       .update_valid_o      (update_valid),
@@ -347,8 +354,6 @@ module bm_meta_cache
 
   // Miss registers
 
-  logic copy_done_valid;
-  logic [ENTRY_W-1:0] copy_done_entry;
   logic move_busy;
   logic move_start;
   logic [ENTRY_W-1:0] move_entry;
@@ -444,7 +449,7 @@ module bm_meta_cache
       .match_queued_o           (evict_match_queued),
       .free_found_o             (evict_free_found),
       .free_index_o             (evict_free_index),
-      .alloc_valid_i            (commit_alloc && victim_dirty),
+      .alloc_valid_i            ((commit_alloc && victim_dirty) || commit_evict),
       .alloc_line_i             ({way_tag[victim_way], query_set}),
       .alloc_cls_i              (way_cls[victim_way]),
       .alloc_level_i            (way_level[victim_way]),

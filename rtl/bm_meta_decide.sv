@@ -5,9 +5,10 @@
 module bm_meta_decide
   import bm_pkg::*;
 #(
-    parameter  int unsigned SET_W  = 6,
-    localparam int unsigned WAY_W  = $clog2(META_WAYS),
-    localparam int unsigned SLOT_W = $clog2(META_PIN_SLOTS)
+    parameter  int unsigned SET_W   = 6,
+    localparam int unsigned WAY_W   = $clog2(META_WAYS),
+    localparam int unsigned SLOT_W  = $clog2(META_PIN_SLOTS),
+    localparam int unsigned ENTRY_W = $clog2(NUM_EVICT_ENTRIES)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -38,6 +39,9 @@ module bm_meta_decide
     input logic                        evict_match_i,
     input logic                        evict_match_queued_i,
     input logic                        evict_free_found_i,
+    input logic        [  ENTRY_W-1:0] evict_free_index_i,
+    input logic                        copy_done_valid_i,
+    input logic        [  ENTRY_W-1:0] copy_done_entry_i,
     input logic                        pool_free_found_i,
     input logic                        has_waiters_i,
     input logic                        last_waiter_i,
@@ -53,6 +57,7 @@ module bm_meta_decide
     output logic commit_bounce_o,
     output logic commit_answer_o,
     output logic commit_unpin_o,
+    output logic commit_evict_o,
     output logic op_node_o,
     output logic op_prefetch_o,
 
@@ -97,7 +102,8 @@ module bm_meta_decide
     ACT_INSERT  = 4'd10,
     ACT_APPEND  = 4'd11,
     ACT_PATCH   = 4'd12,
-    ACT_UNPIN   = 4'd13
+    ACT_UNPIN   = 4'd13,
+    ACT_EVICT   = 4'd14
   } action_e;
 
   logic commit_hit;
@@ -113,6 +119,7 @@ module bm_meta_decide
 
   logic op_write;
   logic op_insert;
+  logic op_update_insert;
   logic op_patch;
   logic op_pin_probe;
   logic op_unpin;
@@ -122,6 +129,7 @@ module bm_meta_decide
   assign op_write = (req_i.op == META_OP_WRITE);
   assign op_prefetch_o = (req_i.op == META_OP_PREFETCH);
   assign op_insert = (req_i.op == META_OP_INSERT);
+  assign op_update_insert = op_insert && !req_i.wmask[1];
   assign op_patch = (req_i.op == META_OP_PATCH);
   assign op_pin_probe = (req_i.op == META_OP_PIN_PROBE);
   assign op_unpin = (req_i.op == META_OP_UNPIN);
@@ -139,14 +147,28 @@ module bm_meta_decide
   line_addr_t insert_line_q;
   logic [WAY_W-1:0] insert_way_q;
   logic [BEAT_W-1:0] insert_word_q;
+  logic insert_copy_q;
+  logic [ENTRY_W-1:0] insert_entry_q;
   logic node_hit;
+  logic insert_new;
   logic insert_room;
+  logic insert_evict;
+  logic [WAY_W-1:0] insert_way;
   logic insert_next;
+  logic insert_copy_wait;
 
+  // An update walk's insert may also take the victim way. A dirty victim goes to the eviction
+  // buffer first, and the insert holds its first word until the victim's rows are copied out.
   assign node_hit = hit_i && (way_cls_i[hit_way_i] == META_CLASS_TREE);
-  assign insert_room = !hit_i && !mshr_match_i && !evict_match_i && node_found_i;
+  assign insert_new = !hit_i && !mshr_match_i && !evict_match_i;
+  assign insert_room = insert_new && (op_update_insert
+      ? victim_found_i && (!victim_dirty_i || evict_free_found_i) : node_found_i);
+  assign insert_evict = op_update_insert && victim_dirty_i;
+  assign insert_way = op_update_insert ? victim_way_i : node_way_i;
   assign insert_next = insert_open_q && (insert_line_q == query_line)
       && (req_i.word == insert_word_q);
+  assign insert_copy_wait = insert_copy_q
+      && !(copy_done_valid_i && copy_done_entry_i == insert_entry_q);
 
   // Pins: one per walk slot, naming the set and way of the node the slot will patch
 
@@ -178,10 +200,12 @@ module bm_meta_decide
         if (op_node_o) begin
           if (!s2_ready_i) begin
             action = ACT_STALL;
+          end else if (op_insert && insert_next) begin
+            action = insert_copy_wait ? ACT_STALL : ACT_APPEND;
           end else if (op_insert && req_i.word == '0) begin
-            action = insert_room ? ACT_INSERT : ACT_ANSWER;
+            action = !insert_room ? ACT_ANSWER : insert_evict ? ACT_EVICT : ACT_INSERT;
           end else if (op_insert) begin
-            action = insert_next ? ACT_APPEND : ACT_ANSWER;
+            action = ACT_ANSWER;
           end else if (op_patch) begin
             action = s1_pinned ? ACT_PATCH : ACT_ANSWER;
           end else if (op_unpin) begin
@@ -205,8 +229,10 @@ module bm_meta_decide
   logic commit;
   logic insert_last;
 
-  assign leave_o = valid_i && (action != ACT_STALL);
+  // The eviction for an insert keeps the insert's first word in the stage, to write after the copy
+  assign leave_o = valid_i && (action != ACT_STALL) && (action != ACT_EVICT);
   assign commit = leave_o;
+  assign commit_evict_o = valid_i && (action == ACT_EVICT);
   assign commit_hit = commit && (action == ACT_HIT);
   assign commit_replay_o = commit && (action == ACT_REPLAY);
   assign commit_install_o = commit && (action == ACT_INSTALL);
@@ -227,7 +253,7 @@ module bm_meta_decide
   // so a probe never sees half a node.
   always_comb begin
     update_valid_o = commit_hit || commit_replay_o || commit_install_o || commit_alloc_o
-        || commit_insert || (commit_append && insert_last) || commit_patch;
+        || commit_insert || commit_evict_o || (commit_append && insert_last) || commit_patch;
     update_way_o = victim_way_i;
     update_line_valid_o = 1'b1;
     update_dirty_o = 1'b0;
@@ -249,8 +275,8 @@ module bm_meta_decide
       update_dirty_o = mshr_take_i && !mshr_err_i;
       update_owned_o = has_waiters_i;
       update_touch_o = 1'b0;
-    end else if (commit_insert) begin
-      update_way_o = node_way_i;
+    end else if (commit_insert || commit_evict_o) begin
+      update_way_o = insert_way;
       update_line_valid_o = 1'b0;
       update_owned_o = 1'b0;
     end else if (commit_append) begin
@@ -265,8 +291,9 @@ module bm_meta_decide
   end
 
   // A pin records the node's level beside its tag, ready for its eviction once a patch dirties it
-  assign update_tag_o   = commit_alloc_o || commit_insert || pin_set_o;
-  assign update_cls_o   = (commit_insert || pin_set_o) ? META_CLASS_TREE : req_i.cls;
+  assign update_tag_o   = commit_alloc_o || commit_insert || commit_evict_o || pin_set_o;
+  assign update_cls_o   = (commit_insert || commit_evict_o || pin_set_o) ? META_CLASS_TREE
+      : req_i.cls;
   assign update_level_o = pin_set_o ? req_i.wdata[TREE_LEVEL_W-1:0] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -291,18 +318,31 @@ module bm_meta_decide
       insert_open_q <= 1'b0;
     end else if (flush_i) begin
       insert_open_q <= 1'b0;
-    end else if (commit && op_insert) begin
-      insert_open_q <= commit_insert || (commit_append && !insert_last);
+    end else if ((commit && op_insert) || commit_evict_o) begin
+      insert_open_q <= commit_insert || commit_evict_o || (commit_append && !insert_last);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insert_copy_q <= 1'b0;
+    end else if (flush_i) begin
+      insert_copy_q <= 1'b0;
+    end else if (commit_evict_o || insert_copy_q) begin
+      insert_copy_q <= commit_evict_o || insert_copy_wait;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (commit_insert) begin
+    if (commit_insert || commit_evict_o) begin
       insert_line_q <= query_line;
-      insert_way_q  <= node_way_i;
+      insert_way_q  <= insert_way;
     end
-    if (commit_insert || commit_append) begin
-      insert_word_q <= req_i.word + 1'b1;
+    if (commit_evict_o) begin
+      insert_entry_q <= evict_free_index_i;
+    end
+    if (commit_insert || commit_append || commit_evict_o) begin
+      insert_word_q <= commit_evict_o ? '0 : req_i.word + 1'b1;
     end
   end
 
@@ -316,7 +356,7 @@ module bm_meta_decide
     if (commit_hit) begin
       s2_way_o = hit_way_i;
     end else if (commit_insert) begin
-      s2_way_o = node_way_i;
+      s2_way_o = insert_way;
     end else if (commit_append) begin
       s2_way_o = insert_way_q;
     end else if (commit_patch) begin

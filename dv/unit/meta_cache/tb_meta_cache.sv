@@ -127,6 +127,7 @@ module tb_meta_cache #(
   int unsigned seen_pin_wait;
   int unsigned seen_pin_spared;
   int unsigned seen_dirty_node_evicted;
+  int unsigned seen_insert_evict;
 
   always @(negedge clk) begin
     if (vif.rst_n) begin
@@ -156,6 +157,7 @@ module tb_meta_cache #(
       seen_pin_spared += int'(dut.commit_alloc && dut.set_pinned != '0);
       seen_dirty_node_evicted += int'(dut.commit_alloc && dut.victim_dirty &&
                                       dut.way_cls[dut.victim_way] == META_CLASS_TREE);
+      seen_insert_evict += int'(dut.commit_evict);
     end
   end
 
@@ -297,6 +299,13 @@ module tb_meta_cache #(
   task automatic insert(line_addr_t line, int expect_miss);
     for (int unsigned w = 0; w < BEATS_PER_LINE; w++) begin
       node(line, META_OP_INSERT, w, 2'b11, random_word(), expect_miss);
+    end
+  endtask
+
+  // An update walk's insert clears wmask[1]
+  task automatic update_insert(line_addr_t line, int expect_miss);
+    for (int unsigned w = 0; w < BEATS_PER_LINE; w++) begin
+      node(line, META_OP_INSERT, w, 2'b01, random_word(), expect_miss);
     end
   endtask
 
@@ -793,6 +802,52 @@ module tb_meta_cache #(
       report("update walks highest in the tree first");
     end
 
+    // Inserts into a set of dirty lines: a verify walk's insert is dropped, and an update walk's
+    // insert sends the victim to the eviction buffer and stays
+    begin
+      line_addr_t nodes[$];
+      line_addr_t written[$];
+      logic [SET_W-1:0] full_set;
+      int unsigned writebacks_before;
+      int unsigned evicts_before;
+
+      flush_cache();
+      full_set = sets_used[1];
+      nodes.push_back(node_line(base_tag + TAG_W'(DIRECTED_NODE_TAG + 30), full_set));
+      nodes.push_back(node_line(base_tag + TAG_W'(DIRECTED_NODE_TAG + 31), full_set));
+      class_lines(base_tag + TAG_W'(DIRECTED_DATA_TAG + 100), full_set, META_WAYS, 0, written);
+      foreach (written[k]) directed(0, written[k], META_OP_WRITE, 2'd0, random_word());
+      wait_for_clients("update insert");
+      wait_for_idle("update insert");
+      if (dirty_ways(full_set) != META_WAYS) begin
+        env.sb.fail($sformatf("%0d dirty ways before the inserts", dirty_ways(full_set)));
+      end
+      insert(nodes[0], 1);
+      wait_for_clients("update insert");
+      writebacks_before = env.memory.writebacks_done;
+      evicts_before = seen_insert_evict;
+      update_insert(nodes[1], 0);
+      wait_for_clients("update insert");
+      probe(nodes[1], 2, 0);
+      probe(nodes[0], 0, 1);
+      wait_for_clients("update insert");
+      wait_for_idle("update insert");
+      if (seen_insert_evict - evicts_before != 1) begin
+        env.sb.fail($sformatf("%0d victim moves for one update insert",
+                              seen_insert_evict - evicts_before));
+      end
+      if (env.memory.writebacks_done - writebacks_before != 1) begin
+        env.sb.fail($sformatf("%0d write-backs for one dirty victim",
+                              env.memory.writebacks_done - writebacks_before));
+      end
+      if (dirty_ways(full_set) != META_WAYS - 1) begin
+        env.sb.fail($sformatf("%0d dirty ways after the update insert", dirty_ways(full_set)));
+      end
+      flush_cache();
+      env.sb.expected.lines = env.memory.mem.lines;
+      report("update insert moves a dirty victim out");
+    end
+
     // A flush drops a dirty line without writing it back
     directed(1, lines[1], META_OP_WRITE, 2'd2, random_word());
     wait_for_clients("flush");
@@ -857,7 +912,7 @@ module tb_meta_cache #(
         seen_node_drop_dirty == 0 || seen_node_drop_present == 0 || seen_probe_hit == 0 ||
         seen_probe_miss == 0 || seen_patch_hit == 0 || seen_node_evicted == 0 || seen_pin == 0 ||
         seen_unpin == 0 || seen_pin_wait == 0 || seen_pin_spared == 0 ||
-        seen_dirty_node_evicted == 0 || env.memory.node_walks == 0 ||
+        seen_dirty_node_evicted == 0 || seen_insert_evict == 0 || env.memory.node_walks == 0 ||
         env.sb.outstanding_answers == 0 || env.memory.free_pulses == 0) begin
       env.sb.fail("a stimulus case was never reached");
     end
