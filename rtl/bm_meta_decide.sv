@@ -291,7 +291,7 @@ module bm_meta_decide
   end
 
   // A pin records the node's level beside its tag, ready for its eviction once a patch dirties it
-  assign update_tag_o   = commit_alloc_o || commit_insert || commit_evict_o || pin_set_o;
+  assign update_tag_o = commit_alloc_o || commit_insert || commit_evict_o || pin_set_o;
   assign update_cls_o   = (commit_insert || commit_evict_o || pin_set_o) ? META_CLASS_TREE
       : req_i.cls;
   assign update_level_o = pin_set_o ? req_i.wdata[TREE_LEVEL_W-1:0] : '0;

@@ -833,12 +833,14 @@ module tb_meta_cache #(
       wait_for_clients("update insert");
       wait_for_idle("update insert");
       if (seen_insert_evict - evicts_before != 1) begin
-        env.sb.fail($sformatf("%0d victim moves for one update insert",
-                              seen_insert_evict - evicts_before));
+        env.sb.fail($sformatf(
+                    "%0d victim moves for one update insert", seen_insert_evict - evicts_before));
       end
       if (env.memory.writebacks_done - writebacks_before != 1) begin
-        env.sb.fail($sformatf("%0d write-backs for one dirty victim",
-                              env.memory.writebacks_done - writebacks_before));
+        env.sb.fail(
+            $sformatf(
+            "%0d write-backs for one dirty victim", env.memory.writebacks_done - writebacks_before
+            ));
       end
       if (dirty_ways(full_set) != META_WAYS - 1) begin
         env.sb.fail($sformatf("%0d dirty ways after the update insert", dirty_ways(full_set)));
