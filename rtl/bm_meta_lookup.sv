@@ -131,19 +131,26 @@ module bm_meta_lookup
 
   // Tag RAM, with the tree level of a node beside its tag. The decision stage writes one way of
   // its own set, and a request loaded in the same cycle with that set would read the old row, so
-  // the written way is forwarded to it.
+  // the written way is forwarded to it. The write and the set compare are registered apart and
+  // combined in the request's first cycle in the stage, which keeps the decision off the
+  // load-enabled forward flags.
   localparam int unsigned TAG_FIELD_W = TREE_LEVEL_W + LINE_TAG_W;
 
   logic [META_WAYS-1:0][TAG_FIELD_W-1:0] tag_row;
   logic [META_WAYS-1:0][TAG_FIELD_W-1:0] tag_rdata;
   logic [META_WAYS-1:0][TAG_FIELD_W-1:0] tag_wdata;
   logic tag_write;
-  logic forward;
+  logic written_q;
+  logic [WAY_W-1:0] written_way_q;
+  logic [TAG_FIELD_W-1:0] written_tag_q;
+  logic loaded_q;
+  logic same_set_q;
+  logic [META_WAYS-1:0] forward_way;
+  logic [TAG_FIELD_W-1:0] forward_tag;
   logic [META_WAYS-1:0] forward_way_q;
   logic [TAG_FIELD_W-1:0] forward_tag_q;
 
   assign tag_write = update_valid_i && update_tag_i;
-  assign forward   = tag_write && (load_set_i == query_set);
 
   bm_ram_1r1w #(
       .DEPTH(SETS),
@@ -158,22 +165,57 @@ module bm_meta_lookup
       .wdata_i       (tag_wdata)
   );
 
+  // Tag write of the last cycle, and whether the request loaded then shares its set
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      forward_way_q <= '0;
-    end else if (load_valid_i) begin
-      forward_way_q <= forward ? (META_WAYS'(1) << update_way_i) : '0;
+      written_q <= 1'b0;
+      loaded_q  <= 1'b0;
+    end else begin
+      if (tag_write || written_q) begin
+        written_q <= tag_write;
+      end
+      if (load_valid_i || loaded_q) begin
+        loaded_q <= load_valid_i;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (load_valid_i && forward) begin
-      forward_tag_q <= {update_level_i, query_tag};
+    if (tag_write) begin
+      written_way_q <= update_way_i;
+      written_tag_q <= {update_level_i, query_tag};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      same_set_q <= 1'b0;
+    end else if (load_valid_i) begin
+      same_set_q <= (load_set_i == query_set);
+    end
+  end
+
+  // Forward in the first cycle from the write, and hold it while the request stays
+  assign forward_way = !loaded_q ? forward_way_q
+      : (written_q && same_set_q) ? (META_WAYS'(1) << written_way_q) : '0;
+  assign forward_tag = loaded_q ? written_tag_q : forward_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_way_q <= '0;
+    end else if (loaded_q) begin
+      forward_way_q <= forward_way;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (loaded_q) begin
+      forward_tag_q <= forward_tag;
     end
   end
 
   for (genvar w = 0; w < META_WAYS; w++) begin : g_query
-    assign tag_row[w] = forward_way_q[w] ? forward_tag_q : tag_rdata[w];
+    assign tag_row[w] = forward_way[w] ? forward_tag : tag_rdata[w];
     assign tag_wdata[w] = (update_way_i == WAY_W'(w)) ? {update_level_i, query_tag} : tag_row[w];
     assign query_valid_o[w] = valid_q[query_set][w];
     assign query_dirty_o[w] = dirty_q[query_set][w];

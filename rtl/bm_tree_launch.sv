@@ -71,6 +71,7 @@ module bm_tree_launch
   logic cand_update_q;
   line_addr_t cand_line_q;
   line_addr_t cand_page_q;
+  line_addr_t cand_base_q;
   tree_level_t cand_bottom_q;
   logic [TREE_MSHR_W-1:0] cand_mshr_q;
   logic [TREE_ENTRY_W-1:0] cand_entry_q;
@@ -245,11 +246,17 @@ module bm_tree_launch
   logic take;
   assign take = take_update || take_verify;
 
+  line_addr_t take_base;
+  assign take_base = take_update ? level_base(
+      cfg_i.ctr_base_line, cfg_i.tree_base_line, update_level_i[WALK_LEVEL_W-1:0]
+  ) : cfg_i.ctr_base_line;
+
   always_ff @(posedge clk_i) begin
     if (take) begin
       cand_update_q <= take_update;
       cand_line_q   <= take_update ? update_line_i : verify_line_i;
       cand_bottom_q <= take_update ? update_level_i : '0;
+      cand_base_q   <= take_base;
       cand_mshr_q   <= verify_mshr_i;
       cand_entry_q  <= update_entry_i;
       slot_q        <= slot_next;
@@ -257,12 +264,11 @@ module bm_tree_launch
   end
 
   // The path is named by the index of its leftmost counter block, so that a node of level b
-  // and a counter block share one node function
+  // and a counter block share one node function. The base of the candidate's level is picked at
+  // the take, which keeps the level multiplexer out of the subtraction.
   always_ff @(posedge clk_i) begin
     if (state_q == LAUNCH_PAGE) begin
-      cand_page_q <= (cand_line_q - level_base(cfg_i.ctr_base_line, cfg_i.tree_base_line,
-                                               cand_bottom_q[WALK_LEVEL_W-1:0])) <<
-          (3 * cand_bottom_q);
+      cand_page_q <= (cand_line_q - cand_base_q) << (3 * cand_bottom_q);
     end
   end
 
@@ -356,10 +362,22 @@ module bm_tree_launch
     end
   end
 
+  // Base of the level in the table's next row, picked a cycle ahead
+  line_addr_t path_base_q;
+  logic [WALK_LEVEL_W-1:0] path_next_level;
+
+  assign path_next_level = (state_q == LAUNCH_PAGE) ? cand_bottom_q[WALK_LEVEL_W-1:0] + 1'b1
+      : path_level_q[WALK_LEVEL_W-1:0] + 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == LAUNCH_PAGE || path_level_q <= top_level) begin
+      path_base_q <= level_base(cfg_i.ctr_base_line, cfg_i.tree_base_line, path_next_level);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (state_q != LAUNCH_PAGE && path_level_q <= top_level) begin
-      path_line_q[path_level_q[WALK_LEVEL_W-1:0]] <=
-          level_base(cfg_i.ctr_base_line, cfg_i.tree_base_line, path_level_q[WALK_LEVEL_W-1:0]) +
+      path_line_q[path_level_q[WALK_LEVEL_W-1:0]] <= path_base_q +
           node_of(cand_page_q, path_level_q);
     end
   end
