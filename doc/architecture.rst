@@ -249,7 +249,10 @@ with this rule it reaches 88.5%.
 The tag RAM is read when a client request loads the decision stage, because
 the set of the next decision is known one cycle ahead. If the decision in
 progress writes the tags of that same set in the load cycle, the written way
-is forwarded over the RAM row. Replays and installs do not read it, because
+is forwarded over the RAM row. The tag write and the set compare of the load
+cycle are registered separately and combined in the request's first cycle in
+the stage, because a forward flag computed from the decision in the load
+cycle was the latest path of the cache. Replays and installs do not read it, because
 they act on the way their miss register already holds. Beside each tag the
 row holds the tree level of a node (4 bits), which the eviction of a dirty
 node needs for its update request. The flush has to clear every line in one
@@ -264,9 +267,18 @@ miss register, never wait and always answer, with a miss flag when they had
 no effect. A probe reads one row of a node if the node is on chip, and says
 whether the line is outstanding in the eviction buffer. A pinning probe also
 pins the way it hit for its walk slot, in one of four pin registers, and
-records the node's level beside its tag. An insert writes a node into a free
-way, or else the pseudo-LRU way if it holds a clean line that is not pinned,
-one row per request. The way stays invalid and reserved until the fourth row
+records the node's level beside its tag. An insert writes a node one row per
+request. A verify walk's insert takes a free way, or else the pseudo-LRU way
+if it holds a clean line that is not pinned, and is dropped otherwise. An
+update walk's insert takes the way that the victim choice of a miss would
+give (a free way first, pinned ways never). If that way holds a dirty line
+and the eviction buffer has a free entry, the line is moved to the buffer
+as for a miss, so it becomes outstanding and a counter block or node
+gets its update walk. With no free entry the insert is dropped, and it never
+waits for one. The insert's first row stays in the decision stage until the
+victim's four rows have been copied out, a few cycles, because the insert
+overwrites them. We keep the stricter rule for verify walks because letting
+them evict pushed hot counter blocks out of the cache. The way stays invalid and reserved until the fourth row
 is in, so a probe never sees half a node. A patch rewrites one entry of a
 pinned node, sets its dirty bit and releases the pin, and an unpin releases a
 pin without a change. Only a patch makes a node dirty, and a patch needs a
@@ -283,7 +295,9 @@ sits in the eviction buffer (from entering it until its B or its drop),
 whatever ``miss`` says. Every tree-client request carries its walk slot in
 ``tag[1:0]``, and the tree engine keeps the tags of its open requests unique
 with ``tag[5:2]``. A pinning probe carries the node's level (1 to 7) in
-``wdata[3:0]``. A pinning probe that hits pins the way for that slot, and a
+``wdata[3:0]``. An insert writes whole rows, so its ``wmask`` tells the two
+kinds apart: 2'b11 from a verify walk and 2'b01 (``wmask[1]`` clear) from an
+update walk. A pinning probe that hits pins the way for that slot, and a
 slot holds at most one pin. A patch writes the masked row of the slot's
 pinned node through the pin's set and way, whatever line it names, sets the
 dirty bit and releases the pin, and answers ``miss`` only if the slot held no
@@ -483,6 +497,16 @@ neither written nor dropped without reusing a seed. The nodes are written
 from the walk's own buffers, so an update walk never needs an eviction entry
 (R2).
 
+For a stream of writes in address order only the first walk under a level-1
+node rebuilds the path. Its rebuilt level-1 node is inserted, pushing a dirty
+MAC line out if need be, and the next seven counter blocks under it cost one
+patch each. The top-level test ``tree_write_stream`` (seed 121, full-line
+writes over 2 MiB, 16 KiB cache, ``s = 26``, five levels) measures 95 node
+writes for 359 counter-block write-backs, 0.26 a block against the limit of
+``D - 1 = 4``, with W beats at 30.3% of the port's peak. When every rebuilt
+node was dropped in a set full of dirty lines, the same test counted 1,280
+node writes for 320 write-backs, 4.00 a block.
+
 Walks run side by side in all four slots, verify and update alike. The rules
 that keep them apart are the following.
 
@@ -533,13 +557,24 @@ Outstanding lines
 
 Inserts
   A verify walk inserts the nodes it verified, and an update walk the nodes it
-  rebuilt, clean, in a free way or a clean pseudo-LRU way that is not pinned.
-  An update walk inserts only after its node writes have their Bs and its
-  patch is answered. Inserted earlier, a rebuilt node could be patched, made
-  dirty and written back by another walk while the first write is still in
-  flight, with two writes of one line outstanding (W5). Both kinds of walk
-  hold their claims until the inserts are answered, so nobody else can insert
-  or rebuild the same node meanwhile.
+  rebuilt, clean. A verify walk's node takes only a free way or a clean
+  pseudo-LRU way that is not pinned. An update walk's node may also push a
+  dirty victim into the eviction buffer (see the metadata cache), which keeps
+  the level-1 node of a write stream on chip after the first walk under it.
+  Before that change every walk of the stream found its set full of dirty MAC
+  lines, dropped its level-1 node and rebuilt the whole path for the next
+  counter block. An update walk inserts only after its node writes have their
+  Bs and its patch is answered. Inserted earlier, a rebuilt node could be
+  patched, made dirty and written back by another walk while the first write
+  is still in flight, with two writes of one line outstanding (W5). Both kinds
+  of walk hold their claims until the inserts are answered, so nobody else can
+  insert or rebuild the same node meanwhile.
+
+  The victim's own update walk cannot deadlock against the walk that pushed
+  it out. The insert never waits for an eviction entry or a walk, only for
+  the copy of the victim's rows, which needs nothing but the cache's RAM
+  port. The victim's walk may need claims that the inserting walk holds, and
+  those are released as soon as the insert is answered.
 
 Node writes
   Node writes take one of eight write IDs from a pool, and a routing table
@@ -570,26 +605,29 @@ The number of slots was measured with the top-level test ``random_region``
 16 KiB cache, memory model with 110-cycle reads), once with the default four
 slots and once with eight (and eight pin registers in the cache), and the
 tree engine was synthesized alone with the synthesis script at the slow
-corner for both. In both builds the latest path is the launcher's address
-arithmetic for the path of a new request. With update walks running alone
-the same test reached 1.5% of the port.
+corner for both. With update walks running alone the same test reached 1.5%
+of the port. The eight-slot row was measured before update walks could push
+a dirty victim out for their inserts, and the four-slot row after.
 
 ==========  ==================  ==================  =========  ============
 Walk slots  ``random_region``   Tree engine cells   Registers  Setup slack
 ==========  ==================  ==================  =========  ============
-4           3.6% (442,874 cyc)  44,886              9,178      +7 ps
+4           3.5% (450,884 cyc)  44,484              9,246      0 ps
 8           5.3% (302,921 cyc)  80,897              16,173     +2 ps
 ==========  ==================  ==================  =========  ============
 
-Eight slots give 47% more random throughput for 80% more cells, and the
-default stays at four. In the four-slot run a verify walk held its slot for
+Eight slots gave 47% more random throughput than the four-slot build of the
+time (3.6%, 442,874 cycles) for 80% more cells, and the default stays at
+four. In the four-slot run a verify walk held its slot for
 195 cycles on average (280 at most), an update walk for 277 (464 at most),
 and a launch took 33 cycles from its first probe to the start of the walk.
 One update walk in five found its parent on chip and needed only the patch.
 These walk figures come from a probe of the slot states that was bound into
-the engine for that run and is not part of the testbench. The counter-hit latency test ``r12`` (seed 23)
-measures a p99 of 6 cycles, because verify walks no longer wait for update
-walks.
+the engine for that run and is not part of the testbench. The counter-hit
+latency test ``r12`` (seed 23) measured a p99 of 6 cycles once verify walks
+no longer waited for update walks. It now measures 7, as does ``latency``
+(seed 24), with the same figure before and after the change to update-walk
+inserts.
 
 Re-encryption sequencer
 -----------------------
