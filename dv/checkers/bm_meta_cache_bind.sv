@@ -70,7 +70,7 @@ bind bm_meta_cache bm_meta_cache_checker u_meta_cache_checker (
     .commit_alloc(commit_alloc),
     .commit_merge(commit_merge),
     .commit_bounce(commit_bounce),
-    .commit_insert(u_decide.commit_insert),
+    .commit_insert(u_decide.commit_insert || commit_evict),
     .commit_patch(u_decide.commit_patch),
     .update_valid(update_valid),
     .update_dirty(update_dirty),
@@ -78,7 +78,9 @@ bind bm_meta_cache bm_meta_cache_checker u_meta_cache_checker (
     .update_way_cls(way_cls[update_way]),
     .set_pinned(set_pinned),
     .victim_pinned(set_pinned[victim_way]),
-    .insert_pinned(set_pinned[node_way]),
+    .insert_pinned(set_pinned[u_decide.insert_way]),
+    .insert_overwrites_dirty(u_decide.commit_insert && way_valid[u_decide.insert_way]
+                             && way_dirty[u_decide.insert_way]),
     .pin_set(pin_set),
     .pin_set_again(u_decide.pin_valid_q[u_decide.s1_slot]),
     .patch_on_pin(u_decide.pin_valid_q[u_decide.s1_slot]

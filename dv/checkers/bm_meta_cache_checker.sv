@@ -78,6 +78,7 @@ module bm_meta_cache_checker
     input logic [META_WAYS-1:0] set_pinned,
     input logic victim_pinned,
     input logic insert_pinned,
+    input logic insert_overwrites_dirty,
     input logic pin_set,
     input logic pin_set_again,
     input logic patch_on_pin
@@ -433,6 +434,11 @@ module bm_meta_cache_checker
   a_insert_not_pinned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_insert |-> !insert_pinned)
   else $error("node insert took a pinned way");
+
+  // A dirty victim of an update walk's insert leaves through the eviction buffer first
+  a_insert_keeps_dirty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !insert_overwrites_dirty)
+  else $error("node insert overwrote a dirty line");
 
   a_one_pin_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pin_set |-> !pin_set_again)
