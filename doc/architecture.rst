@@ -272,13 +272,10 @@ request. A verify walk's insert takes a free way, or else the pseudo-LRU way
 if it holds a clean line that is not pinned, and is dropped otherwise. An
 update walk's insert takes the way that the victim choice of a miss would
 give (a free way first, pinned ways never). If that way holds a dirty line
-and at least four of the eight eviction entries are free, the line is moved
-to the buffer as for a miss, so it becomes outstanding and a counter block or
-node gets its update walk. Otherwise the insert is dropped, and it never
-waits for an entry. The other four entries are kept for misses, which must
-have one for a dirty victim. With a single free entry as the limit, the
-top-level test ``tree_wb_dirty_parent_in_evict`` (seed 105, write-backs held
-500 cycles) saw writes wait over 20,000 cycles for their B. The insert's first row stays in the decision stage until the
+and the eviction buffer has a free entry, the line is moved to the buffer as
+for a miss, so it becomes outstanding and a counter block or node gets its
+update walk. With no free entry the insert is dropped, and it never waits for
+one. The insert's first row stays in the decision stage until the
 victim's four rows have been copied out, a few cycles, because the insert
 overwrites them. We keep the stricter rule for verify walks because letting
 them evict pushed hot counter blocks out of the cache. The way stays invalid and reserved until the fourth row

@@ -141,7 +141,6 @@ module bm_meta_cache
   logic [ENTRY_W-1:0] evict_match_index;
   logic evict_match_queued;
   logic evict_free_found;
-  logic evict_spare;
   logic [ENTRY_W-1:0] evict_free_index;
   logic evict_freed;
   logic copy_done_valid;
@@ -217,7 +216,6 @@ module bm_meta_cache
       .evict_match_queued_i(evict_match_queued),
       .evict_free_found_i  (evict_free_found),
       .evict_free_index_i  (evict_free_index),
-      .evict_spare_i       (evict_spare),
       .copy_done_valid_i   (copy_done_valid),
       .copy_done_entry_i   (copy_done_entry),
       .pool_free_found_i   (pool_free_found),
@@ -451,7 +449,6 @@ module bm_meta_cache
       .match_queued_o           (evict_match_queued),
       .free_found_o             (evict_free_found),
       .free_index_o             (evict_free_index),
-      .spare_o                  (evict_spare),
       .alloc_valid_i            ((commit_alloc && victim_dirty) || commit_evict),
       .alloc_line_i             ({way_tag[victim_way], query_set}),
       .alloc_cls_i              (way_cls[victim_way]),

@@ -40,7 +40,6 @@ module bm_meta_decide
     input logic                        evict_match_queued_i,
     input logic                        evict_free_found_i,
     input logic        [  ENTRY_W-1:0] evict_free_index_i,
-    input logic                        evict_spare_i,
     input logic                        copy_done_valid_i,
     input logic        [  ENTRY_W-1:0] copy_done_entry_i,
     input logic                        pool_free_found_i,
@@ -160,12 +159,10 @@ module bm_meta_decide
 
   // An update walk's insert may also take the victim way. A dirty victim goes to the eviction
   // buffer first, and the insert holds its first word until the victim's rows are copied out.
-  // The insert draws on the buffer only while half of it is free, so that misses, which must
-  // have an entry for their dirty victims, are not starved when write-backs are slow.
   assign node_hit = hit_i && (way_cls_i[hit_way_i] == META_CLASS_TREE);
   assign insert_new = !hit_i && !mshr_match_i && !evict_match_i;
   assign insert_room = insert_new && (op_update_insert
-      ? victim_found_i && (!victim_dirty_i || evict_spare_i) : node_found_i);
+      ? victim_found_i && (!victim_dirty_i || evict_free_found_i) : node_found_i);
   assign insert_evict = op_update_insert && victim_dirty_i;
   assign insert_way = op_update_insert ? victim_way_i : node_way_i;
   assign insert_next = insert_open_q && (insert_line_q == query_line)

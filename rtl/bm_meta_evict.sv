@@ -27,7 +27,6 @@ module bm_meta_evict
     output logic                     match_queued_o,
     output logic                     free_found_o,
     output logic       [ENTRY_W-1:0] free_index_o,
-    output logic                     spare_o,
 
     // Decision stage commits
     input  logic                           alloc_valid_i,
@@ -132,9 +131,6 @@ module bm_meta_evict
       end
     end
   end
-
-  // Half the entries free, the share an update walk's insert may draw on
-  assign spare_o = ($countones(~busy) >= NUM_EVICT_ENTRIES / 2);
 
   assign match_queued_o = (state_q[match_index_o] == EVICT_QUEUED)
       || (state_q[match_index_o] == EVICT_WALK_WAIT);
