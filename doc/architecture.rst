@@ -252,7 +252,16 @@ progress writes the tags of that same set in the load cycle, the written way
 is forwarded over the RAM row. The tag write and the set compare of the load
 cycle are registered separately and combined in the request's first cycle in
 the stage, because a forward flag computed from the decision in the load
-cycle was the latest path of the cache. Replays and installs do not read it, because
+cycle was the latest path of the cache.
+
+Synthesized alone with the synthesis script at the slow corner
+(``tools/synth.sh bm_meta_cache``), the cache has 50,787 cells, 12,519 of
+them registers, and 15 ps of setup slack at 2,780 ps. The latest path now runs
+from the decision stage's request register to the stage's client register.
+Synthesis trades any spare time for area, so the slack it reports stays close
+to zero whichever path is shortened. Against a 2,680 ps clock the same RTL
+meets timing with 20 ps to spare, and the tree engine (44,484 cells, 0 ps at
+2,780 ps) with 21 ps. Replays and installs do not read it, because
 they act on the way their miss register already holds. Beside each tag the
 row holds the tree level of a node (4 bits), which the eviction of a dirty
 node needs for its update request. The flush has to clear every line in one
