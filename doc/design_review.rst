@@ -430,7 +430,7 @@ their fixes are already in the text. W5 to W8 are open.
        entries only from the second probe. If the lowest ancestor on chip
        has changed, it releases its claims and starts over. A node claimed
        by one walk is inserted by no other.
-     - ``tree_wb_fresh_siblings``
+     - ``tree_wb_siblings_fresh``
    * - W2
      - Dirty node P1 waits in the eviction buffer while the walk of its
        dirty child claims nodes above it. If an unissued entry counts as
@@ -442,7 +442,7 @@ their fixes are already in the text. W5 to W8 are open.
      - A line is outstanding from entering the eviction buffer until its B.
        A walk that meets one takes no slot, claim or pin and waits outside
        the slots. The waiting entry highest in the tree starts first.
-     - ``tree_wb_parent_in_evict``
+     - ``tree_wb_dirty_parent_in_evict``
    * - W3
      - Walk Ua copies dirty P1, walk Uc patches P1, P1 is evicted and its
        walk patches P2. Ua's patch then misses P1, goes on upward, rebuilds
@@ -452,7 +452,7 @@ their fixes are already in the text. W5 to W8 are open.
      - The second probe of an update walk pins the way of its lowest
        ancestor on chip until the patch is answered. No victim choice and
        no insert takes a pinned way, and a patch never goes on upward.
-     - ``tree_wb_pinned_victim``
+     - ``tree_wb_no_fallback``, ``tree_wb_model_pin``
    * - W4
      - Two update walks write level-1 nodes at once with the level as write
        index. Both carry one ID, a B is credited to the wrong walk, its
@@ -463,7 +463,7 @@ their fixes are already in the text. W5 to W8 are open.
      - Node writes take one of eight write IDs from a pool with a routing
        table, a walk ends only on its own Bs, and the pool bounds the node
        writes that reach memory after the fail state begins.
-     - ``tree_wb_reverse_b``
+     - ``tree_wb_write_ids``
    * - W5
      - Update walk A for Ca (P1 up to P4 off chip, root entry zero) rebuilds
        P1 to P4, issues their writes and inserts P1 clean before P1's B,
@@ -514,7 +514,7 @@ their fixes are already in the text. W5 to W8 are open.
        replay under a clean copy is reported by the first walk that reads
        the node after the copy is dropped, unless a write-back of the node
        overwrites it first.
-     - ``tree_wb_replay_clean``, ``tree_wb_replay_dirty``
+     - ``tree_wb_replay_written_node``, ``tree_wb_replay_dirty_on_chip``
    * - W8
      - Memory holds AWREADY low and an eviction write-back waits in the
        memory port when the fail state begins. The specification says it
