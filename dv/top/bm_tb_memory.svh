@@ -35,6 +35,7 @@ class bm_tb_mem_write;
   longint accepted;
   longint ready_at;
   longint done = -1;
+  longint last_w = -1;
   bit [127:0] data[$];
   bit [15:0] strb[$];
   bm_tb_req owner;
@@ -57,6 +58,7 @@ class bm_tb_memory;
   int unsigned engine_write_extra = 0;
   int unsigned engine_read_extra = 0;
   int unsigned line_write_extra[line_t];
+  int unsigned line_read_extra[line_t];
   int unsigned ready_percent = 100;
   int unsigned valid_percent = 100;
 
@@ -284,6 +286,8 @@ class bm_tb_memory;
         fail($sformatf(
              "engine read of line %h while its engine write is outstanding", line_of(r.addr)));
       eng_rd_busy[r.id] = 1;
+      if (line_read_extra.exists(line_of(r.addr)))
+        r.ready_at += longint'(line_read_extra[line_of(r.addr)]);
       check_on_chip_read(line_of(r.addr));
       trace("engine read", line_of(r.addr));
       fills[line_of(r.addr)] = fills.exists(line_of(r.addr)) ? fills[line_of(r.addr)] + 1 : 1;
@@ -355,6 +359,7 @@ class bm_tb_memory;
            ));
     if (last || w.data.size() == int'(w.len) + 1) begin
       void'(aw_q.pop_front());
+      w.last_w = cycle;
       w.ready_at = cycle + longint'(draw_latency());
       if (w.id[7]) begin
         w.ready_at += longint'(engine_write_extra);
@@ -392,6 +397,7 @@ class bm_tb_memory;
       eng_wr_busy.delete(b_cur.id);
       if (b_cur.id[6:4] == 3'd1 && tree_writes_out > 0) tree_writes_out--;
       if (meta_wr_out.exists(line) && meta_wr_out[line] > 0) meta_wr_out[line]--;
+      if (meta_wr_out.exists(line) && meta_wr_out[line] == 0) meta_wr_out.delete(line);
       writebacks[line] = writebacks.exists(line) ? writebacks[line] + 1 : 1;
       trace("engine write done", line, peek(line));
       writeback_cycle[line] = cycle;

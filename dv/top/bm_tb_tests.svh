@@ -1846,6 +1846,7 @@ class bm_tb_tests;
   `include "bm_tb_tests_reenc.svh"
   `include "bm_tb_tests_fail.svh"
   `include "bm_tb_tests_tree.svh"
+  `include "bm_tb_tests_tree_wb.svh"
   `include "bm_tb_tests_mode.svh"
   `include "bm_tb_tests_stream.svh"
 
@@ -1905,6 +1906,15 @@ class bm_tb_tests;
       "tree_wb_replay_written_node": tree_wb_replay_written_node();
       "tree_wb_replay_dirty_on_chip": tree_wb_replay_dirty_on_chip();
       "tree_write_stream": tree_write_stream();
+      "tree_wb_insert_before_b": tree_wb_insert_before_b();
+      "tree_wb_update_tamper": tree_wb_update_tamper();
+      "tree_wb_fail_mid_update": tree_wb_fail_mid_update();
+      "tree_wb_reset_mid_update": tree_wb_reset_mid_update();
+      "tree_wb_model_claims": tree_wb_model_claims();
+      "tree_wb_model_outstanding": tree_wb_model_outstanding();
+      "tree_wb_model_locked_entry": tree_wb_model_locked_entry();
+      "tree_wb_model_reprobe": tree_wb_model_reprobe();
+      "tree_wb_model_pin": tree_wb_model_pin();
       "tree_random": tree_random();
       "ctr_fill_error": fill_error(0);
       "walk_fill_error": fill_error(1);
