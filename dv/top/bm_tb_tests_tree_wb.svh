@@ -72,10 +72,10 @@
             env.mem.reverse_b_group = 0;
             foreach (families[f]) env.mem.line_write_extra[cfg.path_line(1, families[f])] = 800;
           end
-          for (int pass = 0; pass < 1; pass++) begin
-            random_traffic(200, lines, 85, 32, 0);
-            pressure(cfg.pages() / 48 + 64'(round * 1400 + pass * 700), 150);
-            for (int k = 0; k < 3; k++)
+          for (int pass = 0; pass < 2; pass++) begin
+            random_traffic(300, lines, 85, 32, 0);
+            pressure(cfg.pages() / 48 + 64'(round * 1400 + pass * 700), 250);
+            for (int k = 0; k < 4; k++)
             foreach (families[f]) begin
               set_write(cfg.path_line(1, families[f]), cfg.pages() / 2, 8 * round + 4 * pass + k);
               set_write(cfg.path_line(0, families[f] + 64'(k)), cfg.pages() / 2,
@@ -440,6 +440,7 @@
     line_t block = cfg.path_line(0, 0);
     line_t lines[$];
     line_t watched[$];
+    longint unsigned thrash = cfg.pages() - cfg.pages() / cfg.level_nodes(int'(cfg.depth()) - 1);
     bit stop = 0;
     bit dirty;
     int unsigned patched = 0;
@@ -451,12 +452,14 @@
     sequence_seen = 0;
     fork
       watch_owner(watched, stop);
-      for (int round = 0; round < 6; round++) begin
+      for (int round = 0; round < 3; round++) begin
         bit node_on_chip;
         bit node_dirty;
         bit block_on_chip;
+        // A cache of clean lines, so that the fill of page 0 can keep P
         write_all(lines);
-        read_all(lines);
+        push_out(thrash + 64'(1200 * round));
+        write_all(lines);
 
         // Counter block out, its entry patched into P
         for (int k = 0; k < 8; k++) set_write(block, cfg.pages() / 2, 8 * round + k);
