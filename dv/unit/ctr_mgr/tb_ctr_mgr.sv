@@ -165,7 +165,7 @@ module tb_ctr_mgr;
   task automatic cache_accept();
     meta_rsp_t   answer;
     int unsigned page;
-    answer = '{rdata: '0, tag: cache_req.tag, err: 1'b0, miss: 1'b0};
+    answer = '{rdata: '0, tag: cache_req.tag, err: 1'b0, miss: 1'b0, outstanding: 1'b0};
     page   = page_of_block(cache_req.line_addr);
     unique case (cache_req.op)
       META_OP_PREFETCH: begin
