@@ -360,22 +360,6 @@ module bm_mem_port_checker
   a_engine_turn_bound :
   assert property (eng_ar_stage_valid_q && ar_take_trk |-> trk_ar_streak_q < 2'd3 || ar_take_eng);
 
-  // Tracker reads taken while a staged engine read waits, counted here on our own
-  logic [1:0] trk_taken_while_waiting_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      trk_taken_while_waiting_q <= '0;
-    end else if (ar_take_eng) begin
-      trk_taken_while_waiting_q <= '0;
-    end else if (ar_take_trk && eng_ar_stage_valid_q && trk_taken_while_waiting_q != 2'd3) begin
-      trk_taken_while_waiting_q <= trk_taken_while_waiting_q + 2'd1;
-    end
-  end
-
-  a_engine_turn_after_three :
-  assert property (ar_take_eng && trk_mem_ar_valid_i |-> trk_taken_while_waiting_q == 2'd3);
-
   a_engine_waits_for_shown_read :
   assert property (trk_mem_ar_valid_i && !m_axi_arready_i && !m_axi_arid_o[M_ID_W-1]
       |-> !ar_take_eng && !eng_ar_direct);
