@@ -100,7 +100,6 @@ module bm_mem_port
   localparam logic [AXI_SIZE_W-1:0] ENG_SIZE = AXI_SIZE_W'($clog2(AXI_STRB_W));
   localparam logic [3:0] ENG_CACHE = 4'b0010;
   localparam logic [2:0] ENG_PROT = 3'b000;
-  localparam logic [1:0] ENG_AR_TURN = 2'd3;
 
   typedef struct packed {
     logic [M_ID_W-1:0] id;
@@ -165,8 +164,6 @@ module bm_mem_port
   logic eng_ar_stage_load;
   logic eng_ar_stage_valid_q;
   axi_cmd_t eng_ar_stage_cmd_q;
-  logic [1:0] trk_ar_streak_q;
-  logic eng_ar_turn;
 
   logic ar_free;
   logic trk_ar_waiting;
@@ -212,19 +209,6 @@ module bm_mem_port
     end
   end
 
-  // Engine turn after three tracker reads in a row
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      trk_ar_streak_q <= '0;
-    end else if (ar_take_eng) begin
-      trk_ar_streak_q <= '0;
-    end else if (ar_take_trk && eng_ar_stage_valid_q) begin
-      trk_ar_streak_q <= trk_ar_streak_q + 1'b1;
-    end
-  end
-
-  assign eng_ar_turn = eng_ar_stage_valid_q && (trk_ar_streak_q == ENG_AR_TURN);
-
   assign trk_ar_cmd = '{
           id: M_ID_W'(trk_mem_ar_i.id),
           addr: trk_mem_ar_i.addr,
@@ -246,7 +230,9 @@ module bm_mem_port
   assign m_axi_ar_fire = ar_fire || ar_take_trk;
   assign ar_free = ar_valid_q ? m_axi_arready_i : (!trk_mem_ar_valid_i || m_axi_arready_i);
   assign trk_ar_waiting = trk_mem_ar_valid_i && !ar_take_trk;
-  assign ar_take_eng = ar_free && eng_ar_stage_valid_q && (eng_ar_turn || !trk_ar_waiting);
+  // A staged engine read loads the AR register in any cycle in which the tracker is not left
+  // waiting, and a tracker read that takes the bus never waits, so the two simply alternate.
+  assign ar_take_eng = ar_free && eng_ar_stage_valid_q && !trk_ar_waiting;
 
   // AR register, reset in full so that the ID is known from the first cycle
   always_ff @(posedge clk_gated or negedge rst_ni) begin

@@ -50,8 +50,6 @@ bind bm_mem_port bm_mem_port_checker u_mem_port_checker (
     .mem_eng_b_valid_o    (mem_eng_b_valid_o),
     .mem_ctrl_eng_idle_o  (mem_ctrl_eng_idle_o),
     .eng_ar_stage_valid_q (eng_ar_stage_valid_q),
-    .eng_ar_turn          (eng_ar_turn),
-    .trk_ar_streak_q      (trk_ar_streak_q),
     .ar_take_trk          (ar_take_trk),
     .aw_take              (aw_take),
     .w_order_push_ready   (w_order_push_ready),

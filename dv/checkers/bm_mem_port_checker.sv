@@ -52,8 +52,6 @@ module bm_mem_port_checker
     input logic   [NUM_ENG_SRCS-1:0] mem_eng_b_valid_o,
     input logic                      mem_ctrl_eng_idle_o,
     input logic                      eng_ar_stage_valid_q,
-    input logic                      eng_ar_turn,
-    input logic   [             1:0] trk_ar_streak_q,
     input logic                      ar_take_trk,
     input logic                      aw_take,
     input logic                      w_order_push_ready,
@@ -357,9 +355,6 @@ module bm_mem_port_checker
   a_ar_ready_only_with_port :
   assert property (mem_trk_ar_ready_o |-> m_axi_arready_i);
 
-  a_engine_turn_bound :
-  assert property (eng_ar_stage_valid_q && ar_take_trk |-> trk_ar_streak_q < 2'd3 || ar_take_eng);
-
   a_engine_waits_for_shown_read :
   assert property (trk_mem_ar_valid_i && !m_axi_arready_i && !m_axi_arid_o[M_ID_W-1]
       |-> !ar_take_eng && !eng_ar_direct);
@@ -406,9 +401,6 @@ module bm_mem_port_checker
   ));
 
   // Cover points
-  c_engine_turn :
-  cover property (eng_ar_turn && trk_mem_ar_valid_i);
-
   c_engine_turn_after_tracker_read :
   cover property (ar_take_trk && ar_take_eng);
 
