@@ -66,6 +66,7 @@ bind bm_req_tracker bm_req_tracker_checker #(
     .mem_data_r_valid_i    (mem_data_r_valid_i),
     .mem_trk_b_valid_i     (mem_trk_b_valid_i),
     .trk_ctrl_idle_o       (trk_ctrl_idle_o),
+    .ctrl_trk_wipe_i       (ctrl_trk_wipe_i),
     .trk_ctrl_wiping_o     (trk_ctrl_wiping_o),
     .cfg_i                 (cfg_i),
     .ctrl_trk_accept_i     (ctrl_trk_accept_i),

@@ -76,6 +76,7 @@ module bm_req_tracker_checker
     input logic                                mem_data_r_valid_i,
     input logic                                mem_trk_b_valid_i,
     input logic                                trk_ctrl_idle_o,
+    input logic                                ctrl_trk_wipe_i,
     input logic                                trk_ctrl_wiping_o,
     input cfg_t                                cfg_i,
     input logic                                ctrl_trk_accept_i,
@@ -786,12 +787,13 @@ module bm_req_tracker_checker
 
   // A write tracker is free once its B sits in the output register, so a B that waits for
   // BREADY keeps the unit busy although control already sees it idle. A new accept opens the
-  // gate for one cycle to load the ready flops.
+  // gate for one cycle to load the ready flops, and a wipe request opens it to start the wipe.
   assign quiet = !s_axi_arvalid_i && !s_axi_awvalid_i && !s_axi_wvalid_i && !ctr_trk_valid_i
       && !pad_trk_valid_i && !mac_trk_result_valid_i && !mac_trk_gen_valid_i
       && !cache_trk_rsp_valid_i && !mem_data_r_valid_i && !mem_trk_b_valid_i && trk_ctrl_idle_o
       && !s_axi_bvalid_o && ctrl_trk_accept_i == accept_q && cfg_i == cfg_q
-      && !trk_seq_page_busy_o && !trk_seq_ovf_valid_o && !trk_ctrl_wiping_o;
+      && !trk_seq_page_busy_o && !trk_seq_ovf_valid_o && !ctrl_trk_wipe_i
+      && !trk_ctrl_wiping_o;
 
   always_ff @(posedge clk_i) begin
     accept_q <= ctrl_trk_accept_i;
