@@ -45,6 +45,10 @@ module bm_meta_merge_props
     input logic                  mem_cache_r_valid_i,
     input eng_r_t                mem_cache_r_i,
     input logic                  tree_cache_verify_ready_i,
+    input logic                  tree_cache_verify_pass_i,
+    input logic [MSHR_W-1:0] tree_cache_verify_pass_mshr_i,
+    input logic                  tree_cache_walk_release_i,
+    input logic                  evict_free_i,
     input logic                  tree_cache_fill_valid_i,
     input eng_r_t                tree_cache_fill_i
 );
@@ -194,6 +198,10 @@ module bm_meta_merge_props
       .cache_tree_verify_line_o (verify_line),
       .cache_tree_verify_mshr_o (verify_mshr),
       .tree_cache_verify_ready_i(tree_cache_verify_ready_i),
+      .tree_cache_verify_pass_i(tree_cache_verify_pass_i),
+      .tree_cache_verify_pass_mshr_i(tree_cache_verify_pass_mshr_i),
+      .tree_cache_walk_release_i(tree_cache_walk_release_i),
+      .evict_free_i(evict_free_i),
       .tree_cache_fill_valid_i  (tree_cache_fill_valid_i),
       .tree_cache_fill_i        (tree_cache_fill_i),
       .cache_tree_fill_ready_o  (fill_ready),

@@ -74,6 +74,9 @@ module bm_meta_evict
     input  logic                          tree_cache_update_drop_i,
     input  logic       [     ENTRY_W-1:0] tree_cache_update_entry_i,
     output logic                          cache_tree_evict_free_o,
+    input  logic                          tree_cache_update_pass_i,
+    input  logic       [     ENTRY_W-1:0] tree_cache_update_pass_entry_i,
+    input  logic                          tree_cache_walk_release_i,
 
     // Memory
     output logic     cache_mem_aw_valid_o,
@@ -411,6 +414,8 @@ module bm_meta_evict
 
   logic [NUM_EVICT_ENTRIES-1:0][NUM_EVICT_ENTRIES-1:0] older_q;
   logic [NUM_EVICT_ENTRIES-1:0] walk_candidate;
+  logic [NUM_EVICT_ENTRIES-1:0] passed_q;
+  logic evict_free_q;
   logic [NUM_EVICT_ENTRIES-1:0] walk_beaten;
   logic walk_found;
   logic [ENTRY_W-1:0] walk_next;
@@ -423,7 +428,30 @@ module bm_meta_evict
   logic walk_read;
   logic walk_stream_done;
 
-  assign walk_candidate = walkable & {NUM_EVICT_ENTRIES{!walk_active_q && !fail_i}};
+  assign walk_candidate = walkable & ~passed_q & {NUM_EVICT_ENTRIES{!walk_active_q && !fail_i}};
+
+  // Handed back by the tree engine until an entry frees or a walk releases its claims. The
+  // highest entry can be blocked by a claim while entries under other nodes could start, so we
+  // offer those meanwhile. An entry below a blocked one that needs its line is blocked in turn.
+  logic retry;
+  assign retry = evict_free_q || tree_cache_walk_release_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else if (flush_i) begin
+      passed_q <= '0;
+    end else begin
+      for (int e = 0; e < NUM_EVICT_ENTRIES; e++) begin
+        if (retry || state_q[e] != EVICT_WALK_WAIT) begin
+          passed_q[e] <= 1'b0;
+        end else if (tree_cache_update_pass_i
+            && tree_cache_update_pass_entry_i == ENTRY_W'(e)) begin
+          passed_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int e = 0; e < NUM_EVICT_ENTRIES; e++) begin
@@ -624,7 +652,6 @@ module bm_meta_evict
       || (tree_cache_update_done_i && tree_cache_update_drop_i);
 
   // Walks waiting on an outstanding line probe again after this
-  logic evict_free_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -79,6 +79,10 @@ module bm_meta_mshr
     output line_addr_t              cache_tree_verify_line_o,
     output logic       [MSHR_W-1:0] cache_tree_verify_mshr_o,
     input  logic                    tree_cache_verify_ready_i,
+    input  logic                    tree_cache_verify_pass_i,
+    input  logic       [MSHR_W-1:0] tree_cache_verify_pass_mshr_i,
+    input  logic                    tree_cache_walk_release_i,
+    input  logic                    evict_free_i,
     input  logic                    tree_cache_fill_valid_i,
     input  eng_r_t                  tree_cache_fill_i,
     output logic                    cache_tree_fill_ready_o,
@@ -208,13 +212,35 @@ module bm_meta_mshr
   logic [MSHR_W-1:0] verify_index;
   logic [NUM_MSHRS-1:0] verify_grant;
   logic verify_fire;
+  logic [NUM_MSHRS-1:0] verify_passed_q;
+  logic verify_retry;
+
+  // Handed back by the tree engine until an entry frees or a walk releases its claims, so that
+  // the other miss registers are offered meanwhile
+  assign verify_retry = evict_free_i || tree_cache_walk_release_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verify_passed_q <= '0;
+    end else if (flush_i) begin
+      verify_passed_q <= '0;
+    end else begin
+      for (int m = 0; m < NUM_MSHRS; m++) begin
+        if (verify_retry || !verify_ready[m]) begin
+          verify_passed_q[m] <= 1'b0;
+        end else if (tree_cache_verify_pass_i && tree_cache_verify_pass_mshr_i == MSHR_W'(m)) begin
+          verify_passed_q[m] <= 1'b1;
+        end
+      end
+    end
+  end
 
   bm_rr_arb #(
       .NUM_REQS(NUM_MSHRS)
   ) u_verify_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (verify_ready),
+      .req_i        (verify_ready & ~verify_passed_q),
       .advance_i    (verify_fire),
       .grant_o      (verify_grant),
       .grant_index_o(verify_index),

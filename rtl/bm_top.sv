@@ -259,6 +259,11 @@ module bm_top
   logic [EVICT_ENTRY_W-1:0] cache_tree_update_entry;
   logic [EVICT_ENTRY_W-1:0] tree_cache_update_entry;
   logic cache_tree_evict_free;
+  logic tree_cache_verify_pass;
+  logic [2:0] tree_cache_verify_pass_mshr;
+  logic tree_cache_update_pass;
+  logic [EVICT_ENTRY_W-1:0] tree_cache_update_pass_entry;
+  logic tree_cache_walk_release;
   logic tree_cache_update_ready;
   logic cache_tree_line_valid;
   logic [AXI_DATA_W-1:0] cache_tree_line_data;
@@ -655,7 +660,12 @@ module bm_top
       .tree_cache_update_done_i (tree_cache_update_done),
       .tree_cache_update_drop_i (tree_cache_update_drop),
       .tree_cache_update_entry_i(tree_cache_update_entry),
-      .cache_tree_evict_free_o  (cache_tree_evict_free)
+      .cache_tree_evict_free_o  (cache_tree_evict_free),
+      .tree_cache_verify_pass_i (tree_cache_verify_pass),
+      .tree_cache_verify_pass_mshr_i(tree_cache_verify_pass_mshr),
+      .tree_cache_update_pass_i (tree_cache_update_pass),
+      .tree_cache_update_pass_entry_i(tree_cache_update_pass_entry),
+      .tree_cache_walk_release_i(tree_cache_walk_release)
   );
 
   bm_tree_engine u_tree_engine (
@@ -703,6 +713,11 @@ module bm_top
       .tree_cache_update_drop_o (tree_cache_update_drop),
       .tree_cache_update_entry_o(tree_cache_update_entry),
       .cache_tree_evict_free_i  (cache_tree_evict_free),
+      .tree_cache_verify_pass_o (tree_cache_verify_pass),
+      .tree_cache_verify_pass_mshr_o(tree_cache_verify_pass_mshr),
+      .tree_cache_update_pass_o (tree_cache_update_pass),
+      .tree_cache_update_pass_entry_o(tree_cache_update_pass_entry),
+      .tree_cache_walk_release_o(tree_cache_walk_release),
       .tree_cache_req_valid_o   (cli_cache_req_valid[META_CLIENT_TREE]),
       .tree_cache_req_o         (cli_cache_req[META_CLIENT_TREE]),
       .cache_tree_req_ready_i   (cache_cli_req_ready[META_CLIENT_TREE]),

@@ -62,6 +62,13 @@ module bm_tree_engine
     output logic        [TREE_ENTRY_W-1:0] tree_cache_update_entry_o,
     input  logic                           cache_tree_evict_free_i,
 
+    // Requests handed back while they wait, and the releases that retry them
+    output logic                    tree_cache_verify_pass_o,
+    output logic [ TREE_MSHR_W-1:0] tree_cache_verify_pass_mshr_o,
+    output logic                    tree_cache_update_pass_o,
+    output logic [TREE_ENTRY_W-1:0] tree_cache_update_pass_entry_o,
+    output logic                    tree_cache_walk_release_o,
+
     // Node probes, inserts, patches and unpins
     output logic      tree_cache_req_valid_o,
     output meta_req_t tree_cache_req_o,
@@ -137,6 +144,8 @@ module bm_tree_engine
   logic [WALK_SLOTS-1:0][WALK_LEVEL_W-1:0] entry_write_level;
   tree_entry_t [WALK_SLOTS-1:0] entry_write_value;
   logic [WALK_SLOTS-1:0] release_slot;
+
+  assign tree_cache_walk_release_o = |release_slot;
   logic [WALK_SLOTS-1:0] check_request;
   logic [WALK_SLOTS-1:0] check_grant;
   logic [WALK_SLOTS-1:0] in_check;
@@ -193,39 +202,43 @@ module bm_tree_engine
   tree_level_t [WALK_SLOTS-1:0] claim_high;
 
   bm_tree_launch u_launch (
-      .clk_i           (clk_gated),
-      .rst_ni          (rst_ni),
-      .flush_i         (ctrl_flush_i),
-      .abort_i         (abort),
-      .cfg_i           (cfg_i),
-      .verify_valid_i  (cache_tree_verify_valid_i),
-      .verify_line_i   (cache_tree_verify_line_i),
-      .verify_mshr_i   (cache_tree_verify_mshr_i),
-      .verify_ready_o  (tree_cache_verify_ready_o),
-      .update_valid_i  (cache_tree_update_valid_i),
-      .update_line_i   (cache_tree_update_line_i),
-      .update_level_i  (cache_tree_update_level_i),
-      .update_entry_i  (cache_tree_update_entry_i),
-      .update_ready_o  (tree_cache_update_ready_o),
-      .evict_free_i    (cache_tree_evict_free_i),
-      .slot_idle_i     (slot_idle),
-      .slot_release_i  (release_slot),
-      .start_valid_o   (slot_start),
-      .start_o         (start),
-      .start_line_o    (start_line),
-      .stream_busy_i   (stream_busy),
-      .node_req_valid_o(launch_req_valid),
-      .node_req_o      (launch_req),
-      .node_req_owner_o(launch_req_owner),
-      .node_req_grant_i(launch_req_grant),
-      .node_rsp_valid_i(launch_rsp_valid),
-      .node_rsp_owner_i(owner_head),
-      .node_rsp_i      (cache_tree_rsp_i),
-      .claim_valid_o   (claim_valid),
-      .claim_page_o    (claim_page),
-      .claim_low_o     (claim_low),
-      .claim_high_o    (claim_high),
-      .busy_o          (launch_busy)
+      .clk_i              (clk_gated),
+      .rst_ni             (rst_ni),
+      .flush_i            (ctrl_flush_i),
+      .abort_i            (abort),
+      .cfg_i              (cfg_i),
+      .verify_valid_i     (cache_tree_verify_valid_i),
+      .verify_line_i      (cache_tree_verify_line_i),
+      .verify_mshr_i      (cache_tree_verify_mshr_i),
+      .verify_ready_o     (tree_cache_verify_ready_o),
+      .update_valid_i     (cache_tree_update_valid_i),
+      .update_line_i      (cache_tree_update_line_i),
+      .update_level_i     (cache_tree_update_level_i),
+      .update_entry_i     (cache_tree_update_entry_i),
+      .update_ready_o     (tree_cache_update_ready_o),
+      .evict_free_i       (cache_tree_evict_free_i),
+      .verify_pass_o      (tree_cache_verify_pass_o),
+      .verify_pass_mshr_o (tree_cache_verify_pass_mshr_o),
+      .update_pass_o      (tree_cache_update_pass_o),
+      .update_pass_entry_o(tree_cache_update_pass_entry_o),
+      .slot_idle_i        (slot_idle),
+      .slot_release_i     (release_slot),
+      .start_valid_o      (slot_start),
+      .start_o            (start),
+      .start_line_o       (start_line),
+      .stream_busy_i      (stream_busy),
+      .node_req_valid_o   (launch_req_valid),
+      .node_req_o         (launch_req),
+      .node_req_owner_o   (launch_req_owner),
+      .node_req_grant_i   (launch_req_grant),
+      .node_rsp_valid_i   (launch_rsp_valid),
+      .node_rsp_owner_i   (owner_head),
+      .node_rsp_i         (cache_tree_rsp_i),
+      .claim_valid_o      (claim_valid),
+      .claim_page_o       (claim_page),
+      .claim_low_o        (claim_low),
+      .claim_high_o       (claim_high),
+      .busy_o             (launch_busy)
   );
 
   // The streamed line of an update walk goes to the buffer of its own level in its slot

@@ -26,6 +26,10 @@ module bm_tree_launch
     input  logic        [TREE_ENTRY_W-1:0] update_entry_i,
     output logic                           update_ready_o,
     input  logic                           evict_free_i,
+    output logic                           verify_pass_o,
+    output logic        [ TREE_MSHR_W-1:0] verify_pass_mshr_o,
+    output logic                           update_pass_o,
+    output logic        [TREE_ENTRY_W-1:0] update_pass_entry_o,
 
     // Slots
     input  logic        [WALK_SLOTS-1:0] slot_idle_i,
@@ -323,6 +327,12 @@ module bm_tree_launch
       end
     end
   end
+
+  // A blocked request is handed back, so that the cache offers the next one meanwhile
+  assign verify_pass_o = block_free_verify || block_claim_verify;
+  assign verify_pass_mshr_o = cand_mshr_q;
+  assign update_pass_o = block_free_update || block_claim_update;
+  assign update_pass_entry_o = cand_entry_q;
 
   always_ff @(posedge clk_i) begin
     if ((block_free || block_claim) && cand_update_q) begin

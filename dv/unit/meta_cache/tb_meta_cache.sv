@@ -76,7 +76,12 @@ module tb_meta_cache #(
       .tree_cache_update_done_i (vif.update_done),
       .tree_cache_update_drop_i (1'b0),
       .tree_cache_update_entry_i(vif.update_done_entry),
-      .cache_tree_evict_free_o  (vif.evict_free)
+      .cache_tree_evict_free_o  (vif.evict_free),
+      .tree_cache_verify_pass_i (1'b0),
+      .tree_cache_verify_pass_mshr_i('0),
+      .tree_cache_update_pass_i (1'b0),
+      .tree_cache_update_pass_entry_i('0),
+      .tree_cache_walk_release_i(1'b0)
   );
 
   meta_env env;

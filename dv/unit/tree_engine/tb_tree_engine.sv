@@ -117,6 +117,11 @@ module tb_tree_engine #(
   logic [EVICT_ENTRY_W-1:0] cache_tree_update_entry;
   logic [EVICT_ENTRY_W-1:0] tree_cache_update_entry;
   logic cache_tree_evict_free;
+  logic tree_cache_verify_pass;
+  logic [2:0] tree_cache_verify_pass_mshr;
+  logic tree_cache_update_pass;
+  logic [EVICT_ENTRY_W-1:0] tree_cache_update_pass_entry;
+  logic tree_cache_walk_release;
   logic tree_cache_update_ready;
   logic cache_tree_line_valid;
   logic [AXI_DATA_W-1:0] cache_tree_line_data;
@@ -174,7 +179,12 @@ module tb_tree_engine #(
       .tree_cache_update_done_i (tree_cache_update_done),
       .tree_cache_update_drop_i (tree_cache_update_drop),
       .tree_cache_update_entry_i(tree_cache_update_entry),
-      .cache_tree_evict_free_o  (cache_tree_evict_free)
+      .cache_tree_evict_free_o  (cache_tree_evict_free),
+      .tree_cache_verify_pass_i (tree_cache_verify_pass),
+      .tree_cache_verify_pass_mshr_i(tree_cache_verify_pass_mshr),
+      .tree_cache_update_pass_i (tree_cache_update_pass),
+      .tree_cache_update_pass_entry_i(tree_cache_update_pass_entry),
+      .tree_cache_walk_release_i(tree_cache_walk_release)
   );
 
   bm_tree_engine u_tree (
@@ -222,6 +232,11 @@ module tb_tree_engine #(
       .tree_cache_update_drop_o (tree_cache_update_drop),
       .tree_cache_update_entry_o(tree_cache_update_entry),
       .cache_tree_evict_free_i  (cache_tree_evict_free),
+      .tree_cache_verify_pass_o (tree_cache_verify_pass),
+      .tree_cache_verify_pass_mshr_o(tree_cache_verify_pass_mshr),
+      .tree_cache_update_pass_o (tree_cache_update_pass),
+      .tree_cache_update_pass_entry_o(tree_cache_update_pass_entry),
+      .tree_cache_walk_release_o(tree_cache_walk_release),
       .tree_cache_req_valid_o   (node_req_valid),
       .tree_cache_req_o         (node_req),
       .cache_tree_req_ready_i   (node_req_ready),
