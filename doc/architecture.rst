@@ -224,28 +224,36 @@ at most one write of a line is ever in flight.
 A counter block never comes straight from memory. Its miss register asks the
 tree engine for a verify walk instead of issuing a fill, and the engine sends
 the verified block (or an error) back as four fill beats, in cycles that carry
-no memory beat. Verify requests are taken round robin, because a miss
-register that always lost to lower numbers waited for hundreds of thousands
-of cycles under heavy writes.
+no memory beat. Verify requests are taken round robin, because a miss register
+that always lost to lower numbers waited for hundreds of thousands of cycles
+under heavy writes. A request that the tree engine hands back because its walk
+cannot start yet is left out of the round until an eviction entry frees or a
+walk releases its claims, so the other miss registers are offered meanwhile.
 
-A dirty counter block or dirty tree node that is evicted waits in the
-eviction buffer until the tree engine has run its update walk, and only then
-is it written back. Among the entries waiting for their walks, the one
-highest in the tree is offered first, and the oldest among those of one level
-(an age matrix over the eight entries). A dirty node in the buffer therefore
-never waits behind the walk of its own dirty child, which would wait for the
-node (T2). The tree engine may take a new update walk while others are still
-running. The buffer streams the four rows of the accepted line, and it makes
-no new offer until the last row has gone, so the rows of two lines never mix.
-From the start of the walk until its B the entry is locked, so a lookup that
-finds it waits for the B instead of taking it back, and memory always
-receives the content that the tree now holds for it. If the walk fails or is
-aborted, the entry is dropped without a write-back. In the fail state no walk
-or write-back starts, and every entry whose walk or write-back has not
-started is dropped. A write-back whose AW is still waiting in the memory port
-when the fail state starts is withdrawn and its entry dropped like the
-others. Its W beats cannot have left, because the memory port takes W beats
-only in AW order.
+A dirty counter block or dirty tree node that is evicted waits in the eviction
+buffer until the tree engine has run its update walk, and only then is it
+written back. Among the entries waiting for their walks, the one highest in
+the tree is offered first, and the oldest among those of one level (an age
+matrix over the eight entries). A dirty node in the buffer therefore never
+waits behind the walk of its own dirty child, which would wait for the node
+(T2). An entry that the tree engine hands back, because its walk meets a claim
+or an outstanding line, is left out of the offer until an eviction entry frees
+or a walk releases its claims, and the highest of the others is offered
+instead. Before this, one blocked entry held the offer while three walk slots
+stood idle, and the siblings under other level-1 nodes waited for thousands of
+cycles. T2 still holds, because a child whose parent waits in the buffer meets
+it as an outstanding line and is handed back in turn. The tree engine may take
+a new update walk while others are still running. The buffer streams the four
+rows of the accepted line, and it makes no new offer until the last row has
+gone, so the rows of two lines never mix. From the start of the walk until its
+B the entry is locked, so a lookup that finds it waits for the B instead of
+taking it back, and memory always receives the content that the tree now holds
+for it. If the walk fails or is aborted, the entry is dropped without a
+write-back. In the fail state no walk or write-back starts, and every entry
+whose walk or write-back has not started is dropped. A write-back whose AW is
+still waiting in the memory port when the fail state starts is withdrawn and
+its entry dropped like the others. Its W beats cannot have left, because the
+memory port takes W beats only in AW order.
 
 The victim is chosen by the pseudo-LRU tree, except that a counter block is
 passed over while its set holds a usable MAC line. Evicting a dirty counter
@@ -331,14 +339,20 @@ entry can arrive. The four rows of the accepted line follow on
 with ``tree_cache_update_drop_i`` asserted beside it when the line is to be
 dropped. ``cache_tree_evict_free_o`` pulses for one cycle, one cycle after an
 eviction entry frees, which tells walks waiting on an outstanding line to
-probe again. The outstanding bit is taken when the probe is decided, a few
-cycles before its answer, so a walk counts the pulses from the cycle its probe
-is accepted. Node writes of the tree engine use downstream write indices 0 to
-7 only. For the top-level testbench, ``dv/top/bm_tb_meta_view.sv`` is bound
-into the cache as ``u_tb_meta_view`` with the functions ``get_line(line_addr,
-dirty, data)`` (1 when the line is valid and complete on chip) and
-``in_evict(line_addr)``, and ``dv/top/bm_tb_tree_view.sv`` is bound into the
-tree engine as ``u_tb_tree_view`` with ``root_entry(k)``.
+probe again. The tree engine hands a blocked request back with a one-cycle
+pulse on ``tree_cache_verify_pass_i`` (with the miss register on
+``tree_cache_verify_pass_mshr_i``) or ``tree_cache_update_pass_i`` (with the
+entry on ``tree_cache_update_pass_entry_i``), and pulses
+``tree_cache_walk_release_i`` whenever a slot releases its claims. Every
+request handed back is offered again after either pulse. The outstanding bit
+is taken when the probe is decided, a few cycles before its answer, so a walk
+counts the pulses from the cycle its probe is accepted. Node writes of the
+tree engine use downstream write indices 0 to 7 only. For the top-level
+testbench, ``dv/top/bm_tb_meta_view.sv`` is bound into the cache as
+``u_tb_meta_view`` with the functions ``get_line(line_addr, dirty, data)`` (1
+when the line is valid and complete on chip) and ``in_evict(line_addr)``, and
+``dv/top/bm_tb_tree_view.sv`` is bound into the tree engine as
+``u_tb_tree_view`` with ``root_entry(k)``.
 
 The counter manager prefetches ahead of sequential streams. A request whose
 MAC line follows the previous request's is a stream step, and each step
@@ -524,8 +538,8 @@ For a stream of writes in address order only the first walk under a level-1
 node rebuilds the path. Its rebuilt level-1 node is inserted, pushing a dirty
 MAC line out if need be, and the next seven counter blocks under it cost one
 patch each. The top-level test ``tree_write_stream`` (seed 121, full-line
-writes over 2 MiB, 16 KiB cache, ``s = 26``, five levels) measures 95 node
-writes for 359 counter-block write-backs, 0.26 a block against the limit of
+writes over 2 MiB, 16 KiB cache, ``s = 26``, five levels) measures 96 node
+writes for 359 counter-block write-backs, 0.27 a block against the limit of
 ``D - 1 = 4``, with W beats at 30.3% of the port's peak. When every rebuilt
 node was dropped in a set full of dirty lines, the same test counted 1,280
 node writes for 320 write-backs, 4.00 a block.
@@ -566,17 +580,17 @@ Pins
   then exist twice (T3). A launch that fails after pinning unpins before it
   releases its claims.
 
-Outstanding lines
-  A counter block or node is outstanding from the moment it enters the
-  eviction buffer until its write's B. A walk never reads or rebuilds an
-  outstanding line. A walk whose first probe meets one takes no slot, claim
-  or pin. The launcher passes the request over until an eviction entry
-  frees, and then probes it again, and meanwhile launches requests of the
-  other kind. An entry that frees while the probes are in flight counts, so
-  the request is tried again at once. Among eviction entries waiting for
-  their walks, the one highest in the tree starts first, so a dirty node in
-  the buffer never waits for its own dirty child's walk (T2). A walk's own
-  node writes are covered by its claims.
+Outstanding lines A counter block or node is outstanding from the moment it
+enters the eviction buffer until its write's B. A walk never reads or rebuilds
+an outstanding line. A walk whose first probe meets one takes no slot, claim
+or pin. The launcher hands the request back to the cache until an eviction
+entry frees, and then probes it again, and meanwhile launches the other
+requests of either kind. A request blocked by a claim is handed back in the
+same way until a slot releases its claims. An entry that frees while the
+probes are in flight counts, so the request is tried again at once. Among
+eviction entries waiting for their walks, the one highest in the tree starts
+first, so a dirty node in the buffer never waits for its own dirty child's
+walk (T2). A walk's own node writes are covered by its claims.
 
 Inserts
   A verify walk inserts the nodes it verified, and an update walk the nodes it
@@ -635,7 +649,7 @@ a dirty victim out for their inserts, and the four-slot row after.
 ==========  ==================  ==================  =========  ============
 Walk slots  ``random_region``   Tree engine cells   Registers  Setup slack
 ==========  ==================  ==================  =========  ============
-4           3.5% (450,884 cyc)  44,484              9,246      0 ps
+4           3.6% (446,570 cyc)  44,484              9,246      0 ps
 8           5.3% (302,921 cyc)  80,897              16,173     +2 ps
 ==========  ==================  ==================  =========  ============
 
