@@ -434,8 +434,9 @@ cycle after the upstream AR handshake and the tracker sees the memory's ready
 directly. The port's AR register holds engine reads only. An engine read goes
 straight in when the bus is free in the next cycle and no tracker read is
 waiting, so a metadata fill leaves one cycle after the cache asks for it.
-Otherwise it waits in a staging register behind the tracker reads and gets a
-turn after at most three of them in a row. An engine read is never loaded
+Otherwise it waits in a staging register and loads the AR register in the
+cycle in which the next tracker read takes the bus, so the two alternate and
+neither waits more than one read. An engine read is never loaded
 while a tracker read is shown and not yet taken, which keeps ``m_axi`` AR
 stable. Every ID, valid and last output comes from registers with a reset,
 so it is known from the first clock after reset.
