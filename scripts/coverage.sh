@@ -19,6 +19,20 @@ fail() {
 [[ -f $data_dir/finished ]] || fail "the last make test did not finish"
 [[ -f $exclusions ]] || fail "$exclusions is missing"
 
+# A top-level Verilator run that stops on a listed known failure writes no data. It is named and
+# left out, and any other run without data fails the step.
+known_list=dv/known_failures.txt
+is_known_run() {
+  local pattern
+  [[ -f $known_list ]] || return 1
+  while read -r pattern _; do
+    [[ -z $pattern || $pattern == \#* ]] && continue
+    # shellcheck disable=SC2053
+    [[ $1 == $pattern ]] && return 0
+  done <"$known_list"
+  return 1
+}
+
 files=()
 missing=()
 while read -r data; do
@@ -26,7 +40,14 @@ while read -r data; do
   if [[ -s $data && ! $data -ot $data_dir/expected ]]; then
     files+=("$data")
   else
-    missing+=("${data#"$root"/}")
+    run=$(basename "$data" .dat)
+    id="top/${run#top_}"
+    id="${id%:*}:verilator:${run##*:}"
+    if [[ $run == top_* ]] && is_known_run "$id"; then
+      echo "coverage: no data from ${data#"$root"/}, a listed known failure ($id), left out"
+    else
+      missing+=("${data#"$root"/}")
+    fi
   fi
 done <"$data_dir/expected"
 [[ ${#missing[@]} -eq 0 ]] || fail "no data from ${missing[*]}"
