@@ -11,8 +11,9 @@ design is hand-written SystemVerilog for one 360 MHz clock on ASAP7.
 This is not yet release 1.0. Every feature of the specification is built
 and the four throughput, latency and power targets are met, but the request
 tracker misses setup by 33 ps in its layout, some stress runs of the
-integrity tree leave requests waiting for tens of thousands of cycles, and
-some proofs stop short of their aim. The known-issues list at the end gives
+integrity tree leave requests waiting for tens of thousands of cycles, one
+run finds the tree inconsistent after a reset under node writes, and some
+proofs stop short of their aim. The known-issues list at the end gives
 each miss with its figure.
 
 ```
