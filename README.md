@@ -193,12 +193,13 @@ checked only in simulation.
 
 The mutant table (`dv/mutants/mutants.tsv`) holds 30 deliberate test bugs,
 each applied to a copy of the RTL and run against its named test by
-`make mutants`.
+`make mutants`: 28 killed and 2 waived (M018 and M023, each with its
+reason). `make formal` passes every task it runs (`formal/README.rst`).
 
 `make model` (outside CI) passes: the request-side run in 28 s, the tree
 run with two node levels and dirty nodes in 115 s and the pipeline model in
-56 s, on a loaded machine. `make model-counterexamples` was not run to the
-end on the final model.
+56 s, on a loaded machine, and `make model-counterexamples` passes: every
+switch in its list, turned off, gives its counterexample.
 
 ## Layout
 
