@@ -1,9 +1,9 @@
 // Downstream AXI master shared by the request tracker and the engine's own sources. The tracker's
 // AR output register drives m_axi AR directly whenever the port's own AR register is empty, and the
-// engine reads go through that register, loaded when the tracker has nothing waiting or after three
-// tracker reads in a row. R and B of upstream traffic are steered to their tracker slot through
-// per-ID queues, engine responses by the source and index held in the ID, and W beats leave in
-// downstream AW order, kept in a small FIFO of AW owners.
+// engine reads go through that register, loaded in any cycle that leaves no tracker read waiting.
+// R and B of upstream traffic are steered to their tracker slot through per-ID queues, engine
+// responses by the source and index held in the ID, and W beats leave in downstream AW order, kept
+// in a small FIFO of AW owners.
 module bm_mem_port
   import bm_pkg::*;
 #(
