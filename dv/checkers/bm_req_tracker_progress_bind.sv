@@ -1,10 +1,7 @@
 // Request tracker response-time checker binding. The formal bounds (8 to 52 cycles by request
 // kind) hold only when every side answers in the next cycle. The testbench's memory and engines
-// answer far later, so the bounds here are those of the slowest test instead.
-bind bm_req_tracker bm_req_tracker_progress_checker #(
-    .READ_BOUND (20000),
-    .WRITE_BOUND(20000)
-) u_req_tracker_progress_checker (
+// answer far later, so the bound here is the one the running test sets.
+bind bm_req_tracker bm_req_tracker_progress_checker u_req_tracker_progress_checker (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .s_axi_arvalid_i(s_axi_arvalid_i),

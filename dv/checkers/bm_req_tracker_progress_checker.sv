@@ -1,10 +1,7 @@
 // Response-time assertions of the request tracker, bound into bm_req_tracker
 module bm_req_tracker_progress_checker
   import bm_pkg::*;
-#(
-    parameter int unsigned READ_BOUND  = 40,
-    parameter int unsigned WRITE_BOUND = 40
-) (
+(
     input logic              clk_i,
     input logic              rst_ni,
     input logic              s_axi_arvalid_i,
@@ -81,16 +78,21 @@ module bm_req_tracker_progress_checker
     end
   end
 
+  // The running test sets the bound from the specification's walk bounds and its own memory
+  // holds
+  int unsigned bound;
+  assign bound = bm_tb_limit_pkg::progress_limit;
+
   // Reads of one ID answer in order and writes of one ID too, so each oldest is checked
   always_comb begin
     read_late  = 1'b0;
     write_late = 1'b0;
     for (int id = 0; id < IDS; id++) begin
-      if (read_count_q[id] != '0 && time_q - read_time_q[id][read_head_q[id]] >= READ_BOUND) begin
+      if (read_count_q[id] != '0 && time_q - read_time_q[id][read_head_q[id]] >= bound) begin
         read_late = 1'b1;
       end
       if (write_count_q[id] != '0
-          && time_q - write_time_q[id][write_head_q[id]] >= WRITE_BOUND) begin
+          && time_q - write_time_q[id][write_head_q[id]] >= bound) begin
         write_late = 1'b1;
       end
     end
@@ -98,10 +100,10 @@ module bm_req_tracker_progress_checker
 
   read_answered_in_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !read_late)
-  else $error("a read has waited %0d cycles for its last R beat", READ_BOUND);
+  else $error("a read has waited %0d cycles for its last R beat", bound);
 
   write_answered_in_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !write_late)
-  else $error("a write has waited %0d cycles for its B", WRITE_BOUND);
+  else $error("a write has waited %0d cycles for its B", bound);
 
 endmodule

@@ -117,6 +117,12 @@ class bm_tb_env;
     if (up.bvalid && up.bready) sb.up_b(up.bid[5:0], up.bresp);
   endfunction
 
+  // A test derives its limit from the specification's walk bounds and the memory holds it sets
+  function void set_progress_limit(int unsigned cycles);
+    watchdog_limit = cycles;
+    bm_tb_limit_pkg::progress_limit = cycles;
+  endfunction
+
   function void watchdog();
     longint since = cycle - (sb.last_progress > last_accept ? sb.last_progress : last_accept);
     if ((sb.outstanding() > 0 || !master.idle()) && since > longint'(watchdog_limit)) begin

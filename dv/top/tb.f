@@ -2,6 +2,7 @@
 +incdir+dv/top
 +define+BM_TB_TREE_VIEWS
 dv/common/bm_crypto_pkg.sv
+dv/top/bm_tb_limit_pkg.sv
 dv/top/bm_tb_clock_if.sv
 dv/top/bm_tb_axi_if.sv
 dv/top/bm_tb_apb_if.sv
