@@ -2,7 +2,6 @@
 module bm_reset_sync (
     input  logic clk_i,
     input  logic rst_ni,
-    input  logic test_mode_i,
     output logic rst_no
 );
 
@@ -16,7 +15,7 @@ module bm_reset_sync (
     end
   end
 
-  // Scan drives the reset straight from the pin so it stays controllable
-  assign rst_no = test_mode_i ? rst_ni : release_q[1];
+  // The units' reset budget in the constraints counts on this register driving them directly
+  assign rst_no = release_q[1];
 
 endmodule

@@ -299,13 +299,6 @@ module bm_top
   logic mac_seq_gen_valid;
   mac_gen_rsp_t mac_seq_gen_rsp;
 
-  bm_reset_sync u_reset_sync (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .test_mode_i(1'b0),
-      .rst_no     (rst_n)
-  );
-
   bm_ctrl u_ctrl (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
@@ -360,8 +353,11 @@ module bm_top
   // tracker reports the lines it decrypted for a read or for a merge that it kept.
   assign src_ctrl_validated_lines = {1'b0, mac_trk_result_valid};
 
-  // Status gathering and the MAC read-beat select
+  // Reset synchronizer, status gathering and the MAC read-beat select
   bm_top_glue u_top_glue (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .rst_no               (rst_n),
       .trk_ctrl_idle_i      (trk_ctrl_idle),
       .ctr_ctrl_busy_i      (ctr_ctrl_busy),
       .pad_ctrl_busy_i      (pad_ctrl_busy),

@@ -1,9 +1,13 @@
-// Gates between the units of the top level: the busy and idle inputs of control and the select
-// of the MAC engine's read beats. They sit in this module so that the layout of the units covers
-// them and the top holds only wiring.
+// Reset synchronizer and gates between the units of the top level: the busy and idle inputs of
+// control and the select of the MAC engine's read beats. They sit in this module so that the
+// layout of the units covers them and the top holds only wiring.
 module bm_top_glue
   import bm_pkg::*;
 (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no,
+
     // unit status
     input  logic                     trk_ctrl_idle_i,
     input  logic                     ctr_ctrl_busy_i,
@@ -25,6 +29,13 @@ module bm_top_glue
     output logic                                    mem_mac_rbeat_valid_o,
     output chk_slot_t                               mem_mac_rbeat_slot_o
 );
+
+  // Unit reset
+  bm_reset_sync u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_no)
+  );
 
   // Busy inputs for idle detection
   assign unit_ctrl_busy_o[BUSY_SRC_TRACKER] = !trk_ctrl_idle_i;

@@ -158,14 +158,12 @@ module tb_wrappers;
 
   // Reset synchronizer
   logic reset_in_n = 1'b1;
-  logic reset_test_mode = 1'b0;
   logic reset_out_n;
 
   bm_reset_sync u_reset_sync (
-      .clk_i      (clk),
-      .rst_ni     (reset_in_n),
-      .test_mode_i(reset_test_mode),
-      .rst_no     (reset_out_n)
+      .clk_i (clk),
+      .rst_ni(reset_in_n),
+      .rst_no(reset_out_n)
   );
 
   task automatic report(input string group, input int errors);
@@ -271,17 +269,6 @@ module tb_wrappers;
       #0.5;
       if (reset_out_n !== 1'b0) errors++;
     end
-
-    // Test mode passes the pin through
-    reset_test_mode = 1'b1;
-    #1;
-    reset_in_n = 1'b1;
-    #1;
-    if (reset_out_n !== 1'b1) errors++;
-    reset_in_n = 1'b0;
-    #1;
-    if (reset_out_n !== 1'b0) errors++;
-    reset_test_mode = 1'b0;
     report("reset_sync", errors);
   endtask
 
