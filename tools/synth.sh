@@ -51,6 +51,7 @@ if [[ $status -ne 0 || -z $result ]]; then
   exit 1
 fi
 
+period=$(sed -nE 's/^set clock_period ([0-9]+).*/\1/p' "$root/syn/bm.sdc")
 cells=$(sed -nE 's/.*FLOW-040\] ([0-9]+) cells.*/\1/p' <<<"$result")
 if [[ $result =~ ([0-9]+)\ ps\ to\ spare ]]; then
   slack=${BASH_REMATCH[1]}
@@ -59,7 +60,7 @@ elif [[ $result =~ by\ ([0-9]+)\ ps ]]; then
 else
   slack=unknown
 fi
-echo "$top: $cells cells, worst setup slack $slack ps at 2780 ps (slow corner)"
+echo "$top: $cells cells, worst setup slack $slack ps at $period ps (slow corner)"
 echo "${result#*\] }"
 latest=$(grep -F '[FLOW-046]' "$out_dir/$top.log" || true)
 [[ -n $latest ]] && echo "${latest#*\] }"
