@@ -167,9 +167,13 @@ module bm_req_tracker
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       wipe_active_q <= 1'b0;
-      wipe_row_q <= '0;
     end else if (ctrl_trk_wipe_i || wipe_active_q) begin
       wipe_active_q <= ctrl_trk_wipe_i || !wipe_last;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (ctrl_trk_wipe_i || wipe_active_q) begin
       wipe_row_q <= ctrl_trk_wipe_i ? '0 : wipe_row_q + 1'b1;
     end
   end
@@ -513,9 +517,13 @@ module bm_req_tracker
     always_ff @(posedge clk_gated or negedge rst_ni) begin
       if (!rst_ni) begin
         hold_q <= 1'b0;
-        hold_index_q <= 1'b0;
       end else if (hold_q || share_grant_valid[i]) begin
         hold_q <= share_grant_valid[i] && !share_taken[i];
+      end
+    end
+
+    always_ff @(posedge clk_gated) begin
+      if (hold_q || share_grant_valid[i]) begin
         hold_index_q <= share_index[i];
       end
     end
@@ -610,10 +618,8 @@ module bm_req_tracker
     end
   end
 
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_protected_q <= '0;
-    end else if (wr_alloc_valid) begin
+  always_ff @(posedge clk_gated) begin
+    if (wr_alloc_valid) begin
       write_protected_q[wr_alloc_slot] <= wr_alloc_req.kind == TRK_PROTECTED;
     end
   end

@@ -406,10 +406,18 @@ module bm_trk_read
   // Tracker registers
 
   for (genvar s = 0; s < N; s++) begin : g_slot
+    // Writes the read waits for, read only while the slot is valid
+    always_ff @(posedge clk_i) begin
+      if (alloc_hit[s]) begin
+        dep_q[s] <= rd_alloc_dep_i[DEP_WRITE_BASE+:NUM_WRITE_TRACKERS] & ~wr_done_i;
+      end else if (valid_q[s] && |(dep_q[s] & wr_done_i)) begin
+        dep_q[s] <= dep_q[s] & ~wr_done_i;
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q[s] <= 1'b0;
-        dep_q[s] <= '0;
         wait_pred_q[s] <= 1'b0;
         ar_todo_q[s] <= 1'b0;
         ar_sent_q[s] <= 1'b0;
@@ -441,7 +449,6 @@ module bm_trk_read
         redo_q[s] <= 1'b0;
       end else if (alloc_hit[s]) begin
         valid_q[s] <= 1'b1;
-        dep_q[s] <= rd_alloc_dep_i[DEP_WRITE_BASE+:NUM_WRITE_TRACKERS] & ~wr_done_i;
         wait_pred_q[s] <= rd_alloc_pred_valid_i;
         ar_todo_q[s] <= (rd_alloc_req_i.kind != TRK_REFUSED) && !fast_taken;
         ar_sent_q[s] <= fast_taken;
@@ -473,8 +480,6 @@ module bm_trk_read
         redo_q[s] <= 1'b0;
       end else if (valid_q[s]) begin
         if (free_now[s]) valid_q[s] <= 1'b0;
-
-        if (|(dep_q[s] & wr_done_i)) dep_q[s] <= dep_q[s] & ~wr_done_i;
 
         if (wait_pred_q[s] && done_valid && (done_slot == pred_slot_q[s])) begin
           wait_pred_q[s] <= 1'b0;

@@ -352,11 +352,9 @@ module bm_trk_write
       end
     end
 
-    // An event in the cycle of allocation already counts
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        dep_q[s] <= '0;
-      end else if (alloc_hit[s]) begin
+    // An event in the cycle of allocation already counts. The mask is read only past SLOT_FREE.
+    always_ff @(posedge clk_i) begin
+      if (alloc_hit[s]) begin
         dep_q[s] <= wr_alloc_dep_i & ~release_events;
       end else if ((dep_q[s] & release_events) != '0) begin
         dep_q[s] <= dep_q[s] & ~release_events;
@@ -367,12 +365,16 @@ module bm_trk_write
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         pred_valid_q[s] <= 1'b0;
-        pred_slot_q[s]  <= '0;
       end else if (alloc_hit[s]) begin
         pred_valid_q[s] <= alloc_pred_valid;
-        pred_slot_q[s]  <= alloc_pred_slot;
       end else if (pred_valid_q[s] && b_take[pred_slot_q[s]]) begin
         pred_valid_q[s] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (alloc_hit[s]) begin
+        pred_slot_q[s] <= alloc_pred_slot;
       end
     end
 
