@@ -143,12 +143,16 @@ module bm_mac_share
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_locked_q <= 1'b0;
-      gen_owner_q  <= '0;
     end else if (gen_unlock) begin
       gen_locked_q <= 1'b0;
     end else if (gen_accept) begin
       gen_locked_q <= !gen_line_done;
-      gen_owner_q  <= gen_grant_index;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (!gen_unlock && gen_accept) begin
+      gen_owner_q <= gen_grant_index;
     end
   end
 
@@ -189,10 +193,8 @@ module bm_mac_share
   end
 
   for (genvar i = 0; i < LINES_MAX; i++) begin : g_line
-    always_ff @(posedge clk_gated or negedge rst_ni) begin
-      if (!rst_ni) begin
-        line_source_q[i] <= '0;
-      end else if (gen_line_done && line_write_q == LINE_PTR_W'(i)) begin
+    always_ff @(posedge clk_gated) begin
+      if (gen_line_done && line_write_q == LINE_PTR_W'(i)) begin
         line_source_q[i] <= gen_grant_index;
       end
     end

@@ -393,7 +393,6 @@ module bm_reenc_seq
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_busy_q <= 1'b0;
-      gen_slot_q <= '0;
       gen_beat_q <= '0;
     end else if (ctrl_zeroize_i) begin
       gen_busy_q <= 1'b0;
@@ -401,7 +400,12 @@ module bm_reenc_seq
     end else if (gen_lock || gen_take) begin
       gen_busy_q <= gen_lock || !gen_last;
       gen_beat_q <= gen_lock ? '0 : gen_beat_q + 1'b1;
-      if (gen_lock) gen_slot_q <= gen_pick_index;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (!ctrl_zeroize_i && gen_lock) begin
+      gen_slot_q <= gen_pick_index;
     end
   end
 
@@ -449,11 +453,15 @@ module bm_reenc_seq
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_slot_q <= '0;
       write_beat_q <= '0;
     end else if (aw_lock || w_take) begin
-      write_slot_q <= aw_lock ? aw_pick_index : write_slot_q;
       write_beat_q <= aw_lock ? '0 : write_beat_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (aw_lock) begin
+      write_slot_q <= aw_pick_index;
     end
   end
 

@@ -40,9 +40,13 @@ module bm_reenc_seq_pick #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= 1'b0;
-      held_index_q <= '0;
     end else if (clear_i || valid_o || held_q) begin
       held_q <= !clear_i && valid_o && !take_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (clear_i || valid_o || held_q) begin
       held_index_q <= index_o;
     end
   end

@@ -239,11 +239,8 @@ module bm_reenc_seq_slot
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      line_q  <= '0;
-      minor_q <= '0;
-    end else if (alloc_i) begin
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
       line_q  <= alloc_line_i;
       minor_q <= alloc_minor_i;
     end
