@@ -15,9 +15,9 @@ module bm_gate_known_check #(
   int unsigned unknown_cycles;
   int unsigned idle_unknown_cycles;
 
-  // Handshakes, responses, last flags and IDs are checked in every cycle, whatever their valid.
-  // Addresses and data are checked only while their valid is asserted, and cycles where they are
-  // unknown with the valid low are only counted.
+  // Every output but the address and data buses (write strobes included) is checked in every
+  // cycle, whatever its valid. Addresses and data are checked only while their valid is asserted,
+  // and cycles where they are unknown with the valid low are only counted.
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       reset_seen <= 1'b1;
@@ -50,8 +50,8 @@ module bm_gate_known_check #(
 endmodule
 
 bind tb_top bm_gate_known_check #(
-    .CONTROL_W(48),
-    .PAYLOAD_W(434)
+    .CONTROL_W(130),
+    .PAYLOAD_W(352)
 ) u_gate_known_check (
     .clk_i(clock_if.clk),
     .rst_ni(clock_if.rst_n),
@@ -68,20 +68,6 @@ bind tb_top bm_gate_known_check #(
       u_dut.s_axi_rlast_o,
       u_dut.m_axi_awvalid_o,
       u_dut.m_axi_awid_o,
-      u_dut.m_axi_wvalid_o,
-      u_dut.m_axi_wlast_o,
-      u_dut.m_axi_bready_o,
-      u_dut.m_axi_arvalid_o,
-      u_dut.m_axi_arid_o,
-      u_dut.m_axi_rready_o,
-      u_dut.pready_o,
-      u_dut.pslverr_o,
-      u_dut.key_ack_o,
-      u_dut.irq_o
-    }),
-    .payload_i({
-      u_dut.s_axi_rdata_o,
-      u_dut.m_axi_awaddr_o,
       u_dut.m_axi_awlen_o,
       u_dut.m_axi_awsize_o,
       u_dut.m_axi_awburst_o,
@@ -89,9 +75,11 @@ bind tb_top bm_gate_known_check #(
       u_dut.m_axi_awcache_o,
       u_dut.m_axi_awprot_o,
       u_dut.m_axi_awqos_o,
-      u_dut.m_axi_wdata_o,
-      u_dut.m_axi_wstrb_o,
-      u_dut.m_axi_araddr_o,
+      u_dut.m_axi_wvalid_o,
+      u_dut.m_axi_wlast_o,
+      u_dut.m_axi_bready_o,
+      u_dut.m_axi_arvalid_o,
+      u_dut.m_axi_arid_o,
       u_dut.m_axi_arlen_o,
       u_dut.m_axi_arsize_o,
       u_dut.m_axi_arburst_o,
@@ -99,13 +87,24 @@ bind tb_top bm_gate_known_check #(
       u_dut.m_axi_arcache_o,
       u_dut.m_axi_arprot_o,
       u_dut.m_axi_arqos_o,
-      u_dut.prdata_o
+      u_dut.m_axi_rready_o,
+      u_dut.pready_o,
+      u_dut.prdata_o,
+      u_dut.pslverr_o,
+      u_dut.key_ack_o,
+      u_dut.irq_o
+    }),
+    .payload_i({
+      u_dut.s_axi_rdata_o,
+      u_dut.m_axi_awaddr_o,
+      u_dut.m_axi_wdata_o,
+      u_dut.m_axi_wstrb_o,
+      u_dut.m_axi_araddr_o
     }),
     .payload_valid_i({
       {128{u_dut.s_axi_rvalid_o}},
-      {65{u_dut.m_axi_awvalid_o}},
+      {40{u_dut.m_axi_awvalid_o}},
       {144{u_dut.m_axi_wvalid_o}},
-      {65{u_dut.m_axi_arvalid_o}},
-      {32{u_dut.pready_o}}
+      {40{u_dut.m_axi_arvalid_o}}
     })
 );
