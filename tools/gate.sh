@@ -41,7 +41,8 @@ file_list=$out_dir/tb_gate.f
   echo "$netlist"
   ls "$platform"/verilog/stdcell/*RVT*.v "$platform/verilog/stdcell/empty.v"
   ls dv/macros/*.sv | grep -v '/ICG'
-  grep -Ev '^-f rtl/|_probe\.sv$|^dv/top/bm_tb_.*_view\.sv$|^dv/checkers/' dv/top/tb.f
+  grep -Ev '^-f rtl/|_probe\.sv$|^dv/top/bm_tb_.*_view\.sv$|^\+define\+BM_TB_TREE_VIEWS$|^dv/checkers/' \
+    dv/top/tb.f
   echo dv/checkers/bm_gate_known_check.sv
 } >"$file_list"
 
