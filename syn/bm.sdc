@@ -40,10 +40,12 @@ set_load 2.0 [all_outputs]
 # Every unit's rst_ni comes straight from the output register of the reset synchronizer in
 # bm_top_glue, with no logic on the way. Its budget is therefore that register's clock-to-output
 # plus the top-level wire to the unit, not the generic quarter period. The glue's layout times
-# the first part on its rst_no port, and the wire allowance covers a buffered route across the
-# whole die, which no layout of a single unit sees.
-set reset_sync_clk_to_out 150
-set reset_top_wire 350
+# the first part on its rst_no port, both ways: the reset must leave within the clock-to-output
+# budget at the slow corner and no earlier than the units' minimum input delay at the fast one.
+# The wire allowance covers a buffered route across the whole die, which no layout of a single
+# unit sees.
+set reset_sync_clk_to_out 350
+set reset_top_wire 250
 set reset_input_delay_max [expr {$reset_sync_clk_to_out + $reset_top_wire}]
 
 if {[llength [get_ports -quiet rst_no]] > 0} {
@@ -51,6 +53,7 @@ if {[llength [get_ports -quiet rst_no]] > 0} {
   set_false_path -from [get_ports rst_ni]
   set_output_delay -clock clk_io -max [expr {$clock_period - $reset_sync_clk_to_out}] \
     [get_ports rst_no]
+  set_output_delay -clock clk_io -min [expr {-$input_delay_min}] [get_ports rst_no]
 } else {
   set_input_delay -clock clk_io -max $reset_input_delay_max [get_ports rst_ni]
 }
