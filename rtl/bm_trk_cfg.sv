@@ -1,7 +1,8 @@
 // Configuration registers of the request tracker. The protect bit, the region and metadata
-// addresses, and the masks and bounds derived from them, are held here. The configuration
-// changes only in bypass mode, and every arbitration and address path of the trackers then
-// starts at a register instead of at the control port.
+// addresses, and the masks and bounds derived from them, are held here, so every arbitration and
+// address path of the trackers starts at a register instead of at the control port. The copy
+// loads when the protect or fail bit changes, because the configuration changes only in bypass
+// mode, where the trackers use none of it, and is complete before protection starts.
 module bm_trk_cfg
   import bm_pkg::*;
   import bm_trk_pkg::*;
@@ -16,6 +17,7 @@ module bm_trk_cfg
 
   trk_cfg_t held_next;
   trk_cfg_t held_q;
+  logic held_load;
 
   // The metadata area ends after the last tree level below the root, which holds 2, 4 or 8
   // nodes depending on the region size.
@@ -46,12 +48,15 @@ module bm_trk_cfg
     held_next.mac_base_line = cfg_i.mac_base_line;
   end
 
-  // Held copy. It loads in every cycle, which gives the same value as loading only on a change,
-  // because the wide compare of such an enable was the slowest path of the unit's layout.
+  // Held copy. A compare of the whole configuration as its enable was the slowest path of the
+  // unit's layout, so only the two mode bits are compared.
+  assign held_load = (held_next.protect != held_q.protect)
+      || (held_next.fail_held != held_q.fail_held);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
-    end else begin
+    end else if (held_load) begin
       held_q <= held_next;
     end
   end
