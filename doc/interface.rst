@@ -374,6 +374,192 @@ without a write-back (zeroization, the fail state, leaving protected mode)
 follow the rule of dirty counter blocks, because the keys and the root that
 they belong to are gone with them.
 
+Progress of walks
+~~~~~~~~~~~~~~~~~
+
+The tree engine runs at most ``WALK_SLOTS`` walks at once (4 in every build).
+A walk is requested either by a miss register of the metadata cache, which
+needs a verify walk for a counter-block fill, or by an eviction entry, which
+holds a dirty counter block or node that needs its update walk. Every build
+has 8 miss registers and 8 eviction entries, so there are ``N = 16``
+requesters. Before a walk starts it needs a free slot, and it must claim every
+node that it will read or rebuild, which no other walk may hold. A line is
+outstanding from the cycle it enters the eviction buffer until its write's B
+(or its drop), and no walk starts while a line on its path is outstanding. A
+request that cannot start waits outside the slots. The rules below keep that
+wait finite whatever the traffic, and the bounds after them give its length.
+
+The rules and the progress checker use these terms.
+
+Waiting request
+  A request waits from the first cycle in which the cache shows it to the tree
+  engine as waiting for a walk (a miss register that has asked for a verify
+  walk, or an eviction entry whose update walk has not started) until the
+  cycle in which its walk starts. A request that the cache withdraws (the
+  fail state, leaving protected mode) stops waiting in that cycle.
+
+Age
+  Waiting requests are ordered by the cycle in which they began to wait.
+  Requests that began in the same cycle are ordered by requester, miss
+  registers 0 to 7 first and then eviction entries 0 to 7. The oldest waiting
+  request is called O below.
+
+Launch attempt
+  The tree engine takes one request at a time, probes its path for the lowest
+  ancestor on chip, claims the nodes below that ancestor together with a free
+  slot, and probes the path again. Each take is one launch attempt. It ends
+  either with the walk starting in its slot or with the request handed back
+  to the cache. Requests that are taken while the fail state aborts the walks
+  are started without probes and are not launch attempts.
+
+Walk started
+  The cycle in which the tree engine accepts a request into a slot. For the
+  bounds, a request's own start is not counted among the walks started while
+  it waits.
+
+The engine follows these rules.
+
+#. Reservation. While O waits, the walk of any other request starts only if
+   that request inherits O's age (rule 2), or if fewer than
+   ``WALK_SLOTS - 1`` walks of requests that neither are O nor inherit its age
+   have started since O became the oldest. After that, no such walk starts
+   until O has started. The cache offers O whenever O is not handed back. We
+   allow ``WALK_SLOTS - 1`` walks ahead so that the other slots keep working
+   while O is being probed, which makes the reservation free in ordinary
+   traffic. Once the allowance is used up, the running walks can only end,
+   and each of them releases the slot and claims that O may need.
+
+#. Inheritance. An update request whose line is an ancestor of O's line (a
+   node on O's path) inherits O's age and is not held back by rule 1. Without
+   this, O waits for an outstanding ancestor's B, that B waits for the
+   ancestor's update walk, and the walk waits for O. The rule holds up the
+   tree, so the ancestor's own outstanding ancestors start as well.
+
+#. Pin of the oldest. The first probe of O's launch attempt pins the lowest
+   ancestor on chip that it finds, for verify and update walks alike. An
+   update walk keeps the pin until its patch is answered, a verify walk
+   until it ends, and an attempt that fails releases it before the request is
+   handed back. No victim choice or insert takes a pinned way, so a miss that
+   is not a walk cannot evict that ancestor between O's two probes. Other
+   requests pin only at their second probe, and only for update walks.
+
+#. Retry. A request that is handed back is offered again after the next
+   retry event, which is a walk releasing its slot and claims, or the
+   eviction entry of a tree node being freed. An event that falls inside the
+   request's own launch attempt counts, so the request is then offered again
+   at once. A second probe that disagrees with the first also hands the
+   request back.
+
+#. One dirty victim per update walk. A verify walk inserts a node only into a
+   free way, or a clean way that is not pinned, and otherwise drops it. An
+   update walk from level ``b`` inserts its rebuilt node of level ``b + 1``
+   even if the way it takes holds a dirty line. The insert then waits in the
+   tree engine until the write of the walk's own line has its B, and the
+   dirty victim moves into that line's eviction entry. The walk's other
+   inserts follow the rule of verify walks. So a walk pushes out at most one
+   dirty victim, and only into an entry that it already holds. A way is never
+   taken while it is pinned, so the insert is dropped if every way of its set
+   is pinned.
+
+#. Write order. An eviction entry whose write is allowed (its walk has had
+   its patch answered, or it holds a MAC line) never waits behind an entry
+   still waiting for its walk, and an engine AW leaves only with its four W
+   beats ready. The B that a waiting insert needs therefore depends on no
+   other walk. The insert waits in the tree engine, not in the cache's
+   decision stage or the cache's in-order tree port, so no other node
+   operation queues behind it.
+
+#. Fail state. In the first fail cycle every waiting state, age and
+   reservation is cleared. Dropping an eviction entry, or withdrawing its
+   write-back, ends an insert that waits on that entry, and the walk ends
+   without it. No insert is issued once the fail state has begun.
+
+Bounds
+^^^^^^
+
+Let ``S = WALK_SLOTS``, ``N = 16`` the requesters, ``E = 8`` the eviction
+entries, ``D`` the tree depth and
+
+.. code-block:: none
+
+   I = (D - 1) * (D + 2S - 2)
+
+``I`` bounds the inherited walks while one request is the oldest. Each of them
+is the update walk of one dirty version of an ancestor of O. A dirty version
+either exists when O becomes the oldest (at most ``D - 1``) or is made by a
+patch of a walk that was running then (at most ``S``) or started under the
+allowance (at most ``S - 1``), and each such version leads to at most
+``D - 1`` inherited walks, one per level above it, because an inherited walk
+patches only a higher ancestor.
+
+While request R waits, O is R itself or one of at most ``N - 1`` requests
+that were older than R when it began, and each of them starts at most
+``S - 1`` allowed and ``I`` inherited walks ahead of R, plus its own. The
+walks started while R waits are therefore at most
+
+.. code-block:: none
+
+   W = N * (S + I) - 1
+
+A launch attempt that does not start a walk hands its request back, and a
+request is taken again only after a retry event. The retry events while R
+waits are at most ``S + W`` walk releases and ``E + W`` freed node entries.
+The launch attempts made while R waits, R's own included, are therefore at
+most
+
+.. code-block:: none
+
+   A = (W + 1) + N * (2W + S + E + 1)
+
+The size of the metadata cache does not enter, so the 4 KiB build has the
+same bounds as the default build.
+
+=====  =====  =====  =======  ==================================
+``D``  ``I``  ``W``  ``A``    Region size
+=====  =====  =====  =======  ==================================
+5      44     767    25,520   64 MiB to 128 MiB
+6      60     1,023  33,968   256 MiB to 1 GiB
+7      78     1,311  43,472   2 GiB to 8 GiB
+8      98     1,631  54,032   16 GiB
+=====  =====  =====  =======  ==================================
+
+A walk in its slot does a bounded amount of work. For a walk whose line is at
+level ``b`` (0 for a counter block) and whose lowest ancestor on chip is at
+level ``a`` (``D`` for the root), let ``n = a - b - 1`` be the nodes between
+them, at most ``D - 1 - b``.
+
+=================  ============  ===========  ===================  ==========================
+Walk               Memory reads  Hashes       Memory writes        Node operations in the cache
+=================  ============  ===========  ===================  ==========================
+Verify             ``n + 1``     ``n + 1``    none                 up to ``n`` inserts, one unpin
+Update             ``n``         ``2n + 1``   ``n`` node writes    one patch (none at the root),
+                                              and the line's own   up to ``n`` inserts
+                                              write-back
+Verify, at most    ``D``         ``D``        none                 ``D - 1`` inserts, one unpin
+Update, at most    ``D - 1``     ``2D - 1``   ``D - 1`` node       one patch, ``D - 1`` inserts
+                                              writes and the
+                                              write-back
+=================  ============  ===========  ===================  ==========================
+
+A walk issues its reads together, hashes each node once its four beats are
+in, and issues each node write once that node is rebuilt, so its memory time
+is at most one read round trip, one node-write round trip and, when its
+lowest insert pushes out a dirty victim, the round trip of its own line's
+write-back. An insert is four row writes. A testbench turns these counts into
+cycles with its memory model's latency and the holds it applies.
+
+Dirty counter blocks under one node. When the eight counter blocks under one
+level-1 node that is off chip leave the cache dirty, the first update walk
+reads and rewrites every node from level 1 up to the lowest ancestor on chip,
+at most ``D - 1`` reads and ``D - 1`` writes, and inserts the level-1 node
+(rule 5). The other seven walks wait for its claims, find the level-1 node on
+chip and cost one patch each with no node read or write. The eight blocks
+then cost at most ``(D - 1) / 8`` node reads and as many node writes each,
+0.5 at ``D = 5`` and 0.875 at ``D = 8``. This holds while the level-1 node
+stays on chip between the walks. It leaves early only if every way of its set
+is pinned at its insert, or if it is evicted while clean before the next walk
+probes it.
+
 Modes
 -----
 
