@@ -20,32 +20,33 @@ module bm_meta_decide
     input meta_req_t  req_i,
 
     // Lookups
-    input logic        [META_WAYS-1:0] way_valid_i,
-    input logic        [META_WAYS-1:0] way_dirty_i,
-    input meta_class_e                 way_cls_i           [META_WAYS],
-    input logic                        hit_i,
-    input logic        [    WAY_W-1:0] hit_way_i,
-    input logic                        victim_found_i,
-    input logic        [    WAY_W-1:0] victim_way_i,
-    input logic                        victim_dirty_i,
-    input logic                        node_found_i,
-    input logic        [    WAY_W-1:0] node_way_i,
-    input logic                        mshr_match_i,
-    input logic                        mshr_match_failed_i,
-    input logic                        mshr_free_found_i,
-    input logic        [    WAY_W-1:0] mshr_way_i,
-    input logic                        mshr_err_i,
-    input logic                        mshr_take_i,
-    input logic                        evict_match_i,
-    input logic                        evict_match_queued_i,
-    input logic                        evict_free_found_i,
-    input logic        [  ENTRY_W-1:0] evict_free_index_i,
-    input logic                        copy_done_valid_i,
-    input logic        [  ENTRY_W-1:0] copy_done_entry_i,
-    input logic                        pool_free_found_i,
-    input logic                        has_waiters_i,
-    input logic                        last_waiter_i,
-    input logic                        s2_ready_i,
+    input logic        [     META_WAYS-1:0]              way_valid_i,
+    input logic        [     META_WAYS-1:0]              way_dirty_i,
+    input meta_class_e                                   way_cls_i           [META_WAYS],
+    input logic                                          hit_i,
+    input logic        [         WAY_W-1:0]              hit_way_i,
+    input logic                                          victim_found_i,
+    input logic        [         WAY_W-1:0]              victim_way_i,
+    input logic                                          victim_dirty_i,
+    input logic                                          node_found_i,
+    input logic        [         WAY_W-1:0]              node_way_i,
+    input logic                                          mshr_match_i,
+    input logic                                          mshr_match_failed_i,
+    input logic                                          mshr_free_found_i,
+    input logic        [         WAY_W-1:0]              mshr_way_i,
+    input logic                                          mshr_err_i,
+    input logic                                          mshr_take_i,
+    input logic                                          evict_match_i,
+    input logic                                          evict_match_queued_i,
+    input logic                                          evict_free_found_i,
+    input logic        [META_PIN_SLOTS-1:0]              held_valid_i,
+    input logic        [META_PIN_SLOTS-1:0][ENTRY_W-1:0] held_entry_i,
+    input logic                                          copy_done_valid_i,
+    input logic        [       ENTRY_W-1:0]              copy_done_entry_i,
+    input logic                                          pool_free_found_i,
+    input logic                                          has_waiters_i,
+    input logic                                          last_waiter_i,
+    input logic                                          s2_ready_i,
 
     // Action
     output logic leave_o,
@@ -58,6 +59,7 @@ module bm_meta_decide
     output logic commit_answer_o,
     output logic commit_unpin_o,
     output logic commit_evict_o,
+    output logic held_release_o,
     output logic op_node_o,
     output logic op_prefetch_o,
 
@@ -117,6 +119,10 @@ module bm_meta_decide
   assign query_line = req_i.line_addr;
   assign query_set  = query_line[SET_W-1:0];
 
+  // Walk slot of a tree-engine request
+  logic [SLOT_W-1:0] s1_slot;
+  assign s1_slot = req_i.tag[SLOT_W-1:0];
+
   logic op_write;
   logic op_insert;
   logic op_update_insert;
@@ -157,12 +163,13 @@ module bm_meta_decide
   logic insert_next;
   logic insert_copy_wait;
 
-  // An update walk's insert may also take the victim way. A dirty victim goes to the eviction
-  // buffer first, and the insert holds its first word until the victim's rows are copied out.
+  // The lowest rebuilt node of an update walk may also take the victim way. A dirty victim goes
+  // into the eviction entry held for the walk's slot, and the insert holds its first word until
+  // the victim's rows are copied out.
   assign node_hit = hit_i && (way_cls_i[hit_way_i] == META_CLASS_TREE);
   assign insert_new = !hit_i && !mshr_match_i && !evict_match_i;
   assign insert_room = insert_new && (op_update_insert
-      ? victim_found_i && (!victim_dirty_i || evict_free_found_i) : node_found_i);
+      ? victim_found_i && (!victim_dirty_i || held_valid_i[s1_slot]) : node_found_i);
   assign insert_evict = op_update_insert && victim_dirty_i;
   assign insert_way = op_update_insert ? victim_way_i : node_way_i;
   assign insert_next = insert_open_q && (insert_line_q == query_line)
@@ -175,10 +182,8 @@ module bm_meta_decide
   logic [META_PIN_SLOTS-1:0] pin_valid_q;
   line_addr_t [META_PIN_SLOTS-1:0] pin_line_q;
   logic [META_PIN_SLOTS-1:0][WAY_W-1:0] pin_way_q;
-  logic [SLOT_W-1:0] s1_slot;
   logic s1_pinned;
 
-  assign s1_slot   = req_i.tag[SLOT_W-1:0];
   assign s1_pinned = pin_valid_q[s1_slot];
 
   always_comb begin
@@ -245,6 +250,8 @@ module bm_meta_decide
   assign commit_append = commit && (action == ACT_APPEND);
   assign commit_patch = commit && (action == ACT_PATCH);
   assign commit_unpin_o = commit && (action == ACT_UNPIN);
+  // The held entry goes back to the pool once the insert's first word has its way
+  assign held_release_o = commit && op_update_insert && (req_i.word == '0);
   assign pin_set_o = commit_hit && op_pin_probe;
   assign pin_release_o = (commit_patch || commit_unpin_o) && s1_pinned;
   assign insert_last = (req_i.word == BEAT_W'(BEATS_PER_LINE - 1));
@@ -339,7 +346,7 @@ module bm_meta_decide
       insert_way_q  <= insert_way;
     end
     if (commit_evict_o) begin
-      insert_entry_q <= evict_free_index_i;
+      insert_entry_q <= held_entry_i[s1_slot];
     end
     if (commit_insert || commit_append || commit_evict_o) begin
       insert_word_q <= commit_evict_o ? '0 : req_i.word + 1'b1;

@@ -12,7 +12,8 @@ module bm_meta_evict
     localparam int unsigned WAY_W   = $clog2(META_WAYS),
     localparam int unsigned ROW_W   = SET_W + BEAT_W,
     localparam int unsigned MSHR_W  = $clog2(NUM_MSHRS),
-    localparam int unsigned ENTRY_W = $clog2(NUM_EVICT_ENTRIES)
+    localparam int unsigned ENTRY_W = $clog2(NUM_EVICT_ENTRIES),
+    localparam int unsigned PIN_W   = $clog2(META_PIN_SLOTS)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -63,20 +64,33 @@ module bm_meta_evict
     output logic [    MSHR_W-1:0] move_done_mshr_o,
 
     // Update walks
-    output logic                          cache_tree_update_valid_o,
-    output line_addr_t                    cache_tree_update_line_o,
-    output logic       [TREE_LEVEL_W-1:0] cache_tree_update_level_o,
-    output logic       [     ENTRY_W-1:0] cache_tree_update_entry_o,
-    input  logic                          tree_cache_update_ready_i,
-    output logic                          cache_tree_line_valid_o,
-    output logic       [  AXI_DATA_W-1:0] cache_tree_line_data_o,
-    input  logic                          tree_cache_update_done_i,
-    input  logic                          tree_cache_update_drop_i,
-    input  logic       [     ENTRY_W-1:0] tree_cache_update_entry_i,
-    output logic                          cache_tree_evict_free_o,
-    input  logic                          tree_cache_update_pass_i,
-    input  logic       [     ENTRY_W-1:0] tree_cache_update_pass_entry_i,
-    input  logic                          tree_cache_walk_release_i,
+    output logic                                                 cache_tree_update_valid_o,
+    output line_addr_t                                           cache_tree_update_line_o,
+    output logic       [     TREE_LEVEL_W-1:0]                   cache_tree_update_level_o,
+    output logic       [          ENTRY_W-1:0]                   cache_tree_update_entry_o,
+    input  logic                                                 tree_cache_update_ready_i,
+    output logic                                                 cache_tree_line_valid_o,
+    output logic       [       AXI_DATA_W-1:0]                   cache_tree_line_data_o,
+    input  logic                                                 tree_cache_update_done_i,
+    input  logic                                                 tree_cache_update_drop_i,
+    input  logic       [          ENTRY_W-1:0]                   tree_cache_update_entry_i,
+    input  logic                                                 tree_cache_update_hold_i,
+    input  logic       [            PIN_W-1:0]                   tree_cache_update_slot_i,
+    input  logic       [   META_PIN_SLOTS-1:0]                   tree_cache_slot_release_i,
+    output logic       [   META_PIN_SLOTS-1:0]                   held_valid_o,
+    output logic       [   META_PIN_SLOTS-1:0][     ENTRY_W-1:0] held_entry_o,
+    input  logic                                                 alloc_held_i,
+    input  logic       [            PIN_W-1:0]                   alloc_slot_i,
+    input  logic                                                 held_release_i,
+    input  logic       [            PIN_W-1:0]                   held_release_slot_i,
+    output logic                                                 cache_tree_evict_free_o,
+    input  logic                                                 tree_cache_update_pass_i,
+    input  logic       [          ENTRY_W-1:0]                   tree_cache_update_pass_entry_i,
+    input  logic                                                 tree_cache_walk_release_i,
+    output logic       [NUM_EVICT_ENTRIES-1:0]                   cache_tree_update_wait_o,
+    output line_addr_t [NUM_EVICT_ENTRIES-1:0]                   cache_tree_update_wait_line_o,
+    output logic       [NUM_EVICT_ENTRIES-1:0][TREE_LEVEL_W-1:0] cache_tree_update_wait_level_o,
+    input  logic       [NUM_EVICT_ENTRIES-1:0]                   tree_cache_update_prefer_i,
 
     // Memory
     output logic     cache_mem_aw_valid_o,
@@ -104,13 +118,18 @@ module bm_meta_evict
   logic [NUM_EVICT_ENTRIES-1:0][WAY_W-1:0] way_q;
 
   logic [NUM_EVICT_ENTRIES-1:0] busy;
+  logic [NUM_EVICT_ENTRIES-1:0] held_q;
+  logic [NUM_EVICT_ENTRIES-1:0] keep_q;
+  logic [NUM_EVICT_ENTRIES-1:0][PIN_W-1:0] held_slot_q;
   logic [NUM_EVICT_ENTRIES-1:0] line_match;
   logic [NUM_EVICT_ENTRIES-1:0] writable;
   logic [NUM_EVICT_ENTRIES-1:0] walkable;
 
   for (genvar e = 0; e < NUM_EVICT_ENTRIES; e++) begin : g_status
-    assign busy[e] = (state_q[e] != EVICT_FREE);
-    assign line_match[e] = busy[e] && (line_q[e] == query_line_i);
+    // A freed entry can stay held for the update walk that wrote it, so that the walk's lowest
+    // rebuilt node can push a dirty victim into it
+    assign busy[e] = (state_q[e] != EVICT_FREE) || held_q[e];
+    assign line_match[e] = (state_q[e] != EVICT_FREE) && (line_q[e] == query_line_i);
     // An entry that a request in the decision stage may take back this cycle waits. Node
     // operations never take a line back, so they are not counted here.
     assign writable[e] = ((state_q[e] == EVICT_QUEUED) || (state_q[e] == EVICT_WALKED))
@@ -428,9 +447,16 @@ module bm_meta_evict
   logic walk_read;
   logic walk_stream_done;
 
-  assign walk_candidate = walkable & ~passed_q & {NUM_EVICT_ENTRIES{!walk_active_q && !fail_i}};
+  // The tree engine names the oldest waiting entry and the entries on its path, and those are
+  // offered before the others
+  logic [NUM_EVICT_ENTRIES-1:0] walk_open;
+  logic [NUM_EVICT_ENTRIES-1:0] walk_preferred;
 
-  // Handed back by the tree engine until an entry frees or a walk releases its claims. The
+  assign walk_open = walkable & ~passed_q & {NUM_EVICT_ENTRIES{!walk_active_q && !fail_i}};
+  assign walk_preferred = walk_open & tree_cache_update_prefer_i;
+  assign walk_candidate = (|walk_preferred) ? walk_preferred : walk_open;
+
+  // Handed back by the tree engine until a node's entry frees or a walk releases its claims. The
   // highest entry can be blocked by a claim while entries under other nodes could start, so we
   // offer those meanwhile. An entry below a blocked one that needs its line is blocked in turn.
   logic retry;
@@ -482,14 +508,20 @@ module bm_meta_evict
       older_q <= '0;
     end else if (alloc_valid_i) begin
       for (int e = 0; e < NUM_EVICT_ENTRIES; e++) begin
-        if (free_index_o == ENTRY_W'(e)) begin
+        if (alloc_index == ENTRY_W'(e)) begin
           older_q[e] <= '0;
         end else begin
-          older_q[e][free_index_o] <= 1'b1;
+          older_q[e][alloc_index] <= 1'b1;
         end
       end
     end
   end
+
+  for (genvar e = 0; e < NUM_EVICT_ENTRIES; e++) begin : g_wait
+    assign cache_tree_update_wait_o[e] = (state_q[e] == EVICT_WALK_WAIT);
+  end
+  assign cache_tree_update_wait_line_o = line_q;
+  assign cache_tree_update_wait_level_o = level_q;
 
   assign cache_tree_update_valid_o = walk_found;
   assign cache_tree_update_line_o = line_q[walk_next];
@@ -565,7 +597,7 @@ module bm_meta_evict
 
     assign walk_here = walk_start && (walk_next == ENTRY_W'(e));
     assign walk_done_here = tree_cache_update_done_i && (tree_cache_update_entry_i == ENTRY_W'(e));
-    assign alloc_here = alloc_valid_i && (free_index_o == ENTRY_W'(e));
+    assign alloc_here = alloc_valid_i && (alloc_index == ENTRY_W'(e));
     assign take_here = take_valid_i && (take_index_i == ENTRY_W'(e));
     assign copy_done_here = copy_finish && (copy_entry_q == ENTRY_W'(e));
     assign wb_here = wb_start && (wb_next == ENTRY_W'(e));
@@ -648,16 +680,76 @@ module bm_meta_evict
     end
   end
 
-  assign freed_o = b_here || move_finish || fail_drop || wb_cancel
-      || (tree_cache_update_done_i && tree_cache_update_drop_i);
+  // Held entries, one at most per walk slot
 
-  // Walks waiting on an outstanding line probe again after this
+  logic [NUM_EVICT_ENTRIES-1:0] held_end;
+  logic [ENTRY_W-1:0] alloc_index;
+
+  always_comb begin
+    held_valid_o = '0;
+    held_entry_o = '0;
+    for (int e = 0; e < NUM_EVICT_ENTRIES; e++) begin
+      if (held_q[e]) begin
+        held_valid_o[held_slot_q[e]] = 1'b1;
+        held_entry_o[held_slot_q[e]] = ENTRY_W'(e);
+      end
+    end
+  end
+
+  assign alloc_index = alloc_held_i ? held_entry_o[alloc_slot_i] : free_index_o;
+
+  for (genvar e = 0; e < NUM_EVICT_ENTRIES; e++) begin : g_held
+    logic keep_set;
+    logic held_set;
+    assign keep_set = tree_cache_update_done_i && tree_cache_update_hold_i
+        && !tree_cache_update_drop_i && (tree_cache_update_entry_i == ENTRY_W'(e));
+    assign held_set = keep_q[e] && b_here && (b_entry == ENTRY_W'(e));
+    assign held_end[e] = held_q[e] && (fail_i
+        || (alloc_valid_i && alloc_held_i && alloc_index == ENTRY_W'(e))
+        || (held_release_i && held_release_slot_i == held_slot_q[e])
+        || tree_cache_slot_release_i[held_slot_q[e]]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        keep_q[e] <= 1'b0;
+        held_q[e] <= 1'b0;
+      end else if (flush_i) begin
+        keep_q[e] <= 1'b0;
+        held_q[e] <= 1'b0;
+      end else begin
+        // A walk that ends before the B, aborted, no longer wants the entry
+        if (keep_set || state_q[e] == EVICT_FREE || tree_cache_slot_release_i[held_slot_q[e]]) begin
+          keep_q[e] <= keep_set;
+        end
+        if (held_set || held_end[e]) begin
+          held_q[e] <= held_set && !fail_i;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (keep_set) begin
+        held_slot_q[e] <= tree_cache_update_slot_i;
+      end
+    end
+  end
+
+  assign freed_o = b_here || move_finish || fail_drop || wb_cancel
+      || (tree_cache_update_done_i && tree_cache_update_drop_i) || (|held_end);
+
+  // Walks waiting on an outstanding line probe again after this. Only a node can be outstanding
+  // on a path, so the entries of counter blocks and MAC lines do not count.
+  logic node_freed;
+  assign node_freed = (b_here && cls_q[b_entry] == META_CLASS_TREE)
+      || (wb_cancel && cls_q[wb_entry_q] == META_CLASS_TREE) || fail_drop
+      || (tree_cache_update_done_i && tree_cache_update_drop_i
+          && cls_q[tree_cache_update_entry_i] == META_CLASS_TREE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evict_free_q <= 1'b0;
-    end else if (freed_o || evict_free_q) begin
-      evict_free_q <= freed_o;
+    end else if (node_freed || evict_free_q) begin
+      evict_free_q <= node_freed;
     end
   end
 

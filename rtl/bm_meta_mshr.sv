@@ -75,17 +75,20 @@ module bm_meta_mshr
     input  eng_r_t   mem_cache_r_i,
 
     // Verified counter-block fills
-    output logic                    cache_tree_verify_valid_o,
-    output line_addr_t              cache_tree_verify_line_o,
-    output logic       [MSHR_W-1:0] cache_tree_verify_mshr_o,
-    input  logic                    tree_cache_verify_ready_i,
-    input  logic                    tree_cache_verify_pass_i,
-    input  logic       [MSHR_W-1:0] tree_cache_verify_pass_mshr_i,
-    input  logic                    tree_cache_walk_release_i,
-    input  logic                    evict_free_i,
-    input  logic                    tree_cache_fill_valid_i,
-    input  eng_r_t                  tree_cache_fill_i,
-    output logic                    cache_tree_fill_ready_o,
+    output logic                       cache_tree_verify_valid_o,
+    output line_addr_t                 cache_tree_verify_line_o,
+    output logic       [   MSHR_W-1:0] cache_tree_verify_mshr_o,
+    input  logic                       tree_cache_verify_ready_i,
+    input  logic                       tree_cache_verify_pass_i,
+    input  logic       [   MSHR_W-1:0] tree_cache_verify_pass_mshr_i,
+    input  logic                       tree_cache_walk_release_i,
+    input  logic                       evict_free_i,
+    output logic       [NUM_MSHRS-1:0] cache_tree_verify_wait_o,
+    input  logic                       tree_cache_verify_prefer_valid_i,
+    input  logic       [   MSHR_W-1:0] tree_cache_verify_prefer_mshr_i,
+    input  logic                       tree_cache_fill_valid_i,
+    input  eng_r_t                     tree_cache_fill_i,
+    output logic                       cache_tree_fill_ready_o,
 
     // Fill beats into the data RAMs
     output logic                  fill_valid_o,
@@ -206,7 +209,8 @@ module bm_meta_mshr
   assign cache_mem_ar_o = ar_q;
 
   // Counter-block fills go through the tree engine, taken round robin so that a miss register
-  // whose walk is slow to start is not passed over by newer misses
+  // whose walk is slow to start is not passed over by newer misses. The oldest waiting request,
+  // which the tree engine names, goes ahead of the round whenever it is not handed back.
 
   logic verify_found;
   logic [MSHR_W-1:0] verify_index;
@@ -215,8 +219,8 @@ module bm_meta_mshr
   logic [NUM_MSHRS-1:0] verify_passed_q;
   logic verify_retry;
 
-  // Handed back by the tree engine until an entry frees or a walk releases its claims, so that
-  // the other miss registers are offered meanwhile
+  // Handed back by the tree engine until a node's entry frees or a walk releases its claims, so
+  // that the other miss registers are offered meanwhile
   assign verify_retry = evict_free_i || tree_cache_walk_release_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -235,18 +239,30 @@ module bm_meta_mshr
     end
   end
 
+  logic [NUM_MSHRS-1:0] verify_offer;
+  logic verify_round_found;
+  logic [MSHR_W-1:0] verify_round_index;
+  logic verify_prefer;
+
+  assign verify_offer = verify_ready & ~verify_passed_q;
+  assign verify_prefer = tree_cache_verify_prefer_valid_i
+      && verify_offer[tree_cache_verify_prefer_mshr_i];
+
   bm_rr_arb #(
       .NUM_REQS(NUM_MSHRS)
   ) u_verify_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (verify_ready & ~verify_passed_q),
-      .advance_i    (verify_fire),
+      .req_i        (verify_offer),
+      .advance_i    (verify_fire && !verify_prefer),
       .grant_o      (verify_grant),
-      .grant_index_o(verify_index),
-      .grant_valid_o(verify_found)
+      .grant_index_o(verify_round_index),
+      .grant_valid_o(verify_round_found)
   );
 
+  assign verify_found = verify_prefer || verify_round_found;
+  assign verify_index = verify_prefer ? tree_cache_verify_prefer_mshr_i : verify_round_index;
+  assign cache_tree_verify_wait_o = verify_ready;
   assign cache_tree_verify_valid_o = verify_found;
   assign cache_tree_verify_line_o = line_q[verify_index];
   assign cache_tree_verify_mshr_o = verify_index;

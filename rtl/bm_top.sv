@@ -264,6 +264,18 @@ module bm_top
   logic tree_cache_update_pass;
   logic [EVICT_ENTRY_W-1:0] tree_cache_update_pass_entry;
   logic tree_cache_walk_release;
+  logic [NUM_MSHRS-1:0] cache_tree_verify_wait;
+  line_addr_t [NUM_MSHRS-1:0] cache_tree_verify_wait_line;
+  logic [NUM_EVICT_ENTRIES-1:0] cache_tree_update_wait;
+  line_addr_t [NUM_EVICT_ENTRIES-1:0] cache_tree_update_wait_line;
+  logic [NUM_EVICT_ENTRIES-1:0][TREE_LEVEL_W-1:0] cache_tree_update_wait_level;
+  logic tree_cache_verify_prefer_valid;
+  logic [2:0] tree_cache_verify_prefer_mshr;
+  logic [NUM_EVICT_ENTRIES-1:0] tree_cache_update_prefer;
+  logic tree_cache_update_hold;
+  logic [1:0] tree_cache_update_slot;
+  logic [META_PIN_SLOTS-1:0] cache_tree_held;
+  logic [META_PIN_SLOTS-1:0] tree_cache_slot_release;
   logic tree_cache_update_ready;
   logic cache_tree_line_valid;
   logic [AXI_DATA_W-1:0] cache_tree_line_data;
@@ -660,12 +672,24 @@ module bm_top
       .tree_cache_update_done_i (tree_cache_update_done),
       .tree_cache_update_drop_i (tree_cache_update_drop),
       .tree_cache_update_entry_i(tree_cache_update_entry),
+      .tree_cache_update_hold_i(tree_cache_update_hold),
+      .tree_cache_update_slot_i(tree_cache_update_slot),
+      .cache_tree_held_o(cache_tree_held),
+      .tree_cache_slot_release_i(tree_cache_slot_release),
       .cache_tree_evict_free_o  (cache_tree_evict_free),
       .tree_cache_verify_pass_i (tree_cache_verify_pass),
       .tree_cache_verify_pass_mshr_i(tree_cache_verify_pass_mshr),
       .tree_cache_update_pass_i (tree_cache_update_pass),
       .tree_cache_update_pass_entry_i(tree_cache_update_pass_entry),
-      .tree_cache_walk_release_i(tree_cache_walk_release)
+      .tree_cache_walk_release_i(tree_cache_walk_release),
+      .cache_tree_verify_wait_o(cache_tree_verify_wait),
+      .cache_tree_verify_wait_line_o(cache_tree_verify_wait_line),
+      .cache_tree_update_wait_o(cache_tree_update_wait),
+      .cache_tree_update_wait_line_o(cache_tree_update_wait_line),
+      .cache_tree_update_wait_level_o(cache_tree_update_wait_level),
+      .tree_cache_verify_prefer_valid_i(tree_cache_verify_prefer_valid),
+      .tree_cache_verify_prefer_mshr_i(tree_cache_verify_prefer_mshr),
+      .tree_cache_update_prefer_i(tree_cache_update_prefer)
   );
 
   bm_tree_engine u_tree_engine (
@@ -712,12 +736,24 @@ module bm_top
       .tree_cache_update_done_o (tree_cache_update_done),
       .tree_cache_update_drop_o (tree_cache_update_drop),
       .tree_cache_update_entry_o(tree_cache_update_entry),
+      .tree_cache_update_hold_o(tree_cache_update_hold),
+      .tree_cache_update_slot_o(tree_cache_update_slot),
+      .cache_tree_held_i(cache_tree_held),
+      .tree_cache_slot_release_o(tree_cache_slot_release),
       .cache_tree_evict_free_i  (cache_tree_evict_free),
       .tree_cache_verify_pass_o (tree_cache_verify_pass),
       .tree_cache_verify_pass_mshr_o(tree_cache_verify_pass_mshr),
       .tree_cache_update_pass_o (tree_cache_update_pass),
       .tree_cache_update_pass_entry_o(tree_cache_update_pass_entry),
       .tree_cache_walk_release_o(tree_cache_walk_release),
+      .cache_tree_verify_wait_i(cache_tree_verify_wait),
+      .cache_tree_verify_wait_line_i(cache_tree_verify_wait_line),
+      .cache_tree_update_wait_i(cache_tree_update_wait),
+      .cache_tree_update_wait_line_i(cache_tree_update_wait_line),
+      .cache_tree_update_wait_level_i(cache_tree_update_wait_level),
+      .tree_cache_verify_prefer_valid_o(tree_cache_verify_prefer_valid),
+      .tree_cache_verify_prefer_mshr_o(tree_cache_verify_prefer_mshr),
+      .tree_cache_update_prefer_o(tree_cache_update_prefer),
       .tree_cache_req_valid_o   (cli_cache_req_valid[META_CLIENT_TREE]),
       .tree_cache_req_o         (cli_cache_req[META_CLIENT_TREE]),
       .cache_tree_req_ready_i   (cache_cli_req_ready[META_CLIENT_TREE]),

@@ -332,6 +332,7 @@ module bm_tree_buffers
           index: node_index_t'(hash_index),
           zero: 1'b0,
           replace: 1'b0,
+          push: 1'b0,
           fail: 1'b0,
           mshr: '0
       };
@@ -442,7 +443,7 @@ module bm_tree_buffers
   assign insert_word_o = out_beat_q;
   assign insert_data_o = out_data;
   assign insert_active_o = job_active_q && (job_q.kind == JOB_INSERT);
-  assign insert_update_o = job_q.replace;
+  assign insert_update_o = job_q.push;
 
   assign tree_mem_w_valid_o = out_valid_q && (job_q.kind == JOB_WRITE);
   assign tree_mem_w_o = '{data: out_data, last: out_last_q};

@@ -60,6 +60,10 @@ module bm_tree_engine
     output logic                           tree_cache_update_done_o,
     output logic                           tree_cache_update_drop_o,
     output logic        [TREE_ENTRY_W-1:0] tree_cache_update_entry_o,
+    output logic                           tree_cache_update_hold_o,
+    output logic        [ WALK_SLOT_W-1:0] tree_cache_update_slot_o,
+    input  logic        [  WALK_SLOTS-1:0] cache_tree_held_i,
+    output logic        [  WALK_SLOTS-1:0] tree_cache_slot_release_o,
     input  logic                           cache_tree_evict_free_i,
 
     // Requests handed back while they wait, and the releases that retry them
@@ -68,6 +72,16 @@ module bm_tree_engine
     output logic                    tree_cache_update_pass_o,
     output logic [TREE_ENTRY_W-1:0] tree_cache_update_pass_entry_o,
     output logic                    tree_cache_walk_release_o,
+
+    // Waiting requests, and the ones the cache should offer first
+    input  logic        [        NUM_MSHRS-1:0] cache_tree_verify_wait_i,
+    input  line_addr_t  [        NUM_MSHRS-1:0] cache_tree_verify_wait_line_i,
+    input  logic        [NUM_EVICT_ENTRIES-1:0] cache_tree_update_wait_i,
+    input  line_addr_t  [NUM_EVICT_ENTRIES-1:0] cache_tree_update_wait_line_i,
+    input  tree_level_t [NUM_EVICT_ENTRIES-1:0] cache_tree_update_wait_level_i,
+    output logic                                tree_cache_verify_prefer_valid_o,
+    output logic        [      TREE_MSHR_W-1:0] tree_cache_verify_prefer_mshr_o,
+    output logic        [NUM_EVICT_ENTRIES-1:0] tree_cache_update_prefer_o,
 
     // Node probes, inserts, patches and unpins
     output logic      tree_cache_req_valid_o,
@@ -156,6 +170,7 @@ module bm_tree_engine
   logic [WALK_SLOTS-1:0] job_done_slot;
   logic [WALK_SLOTS-1:0] report_valid;
   logic [WALK_SLOTS-1:0] report_drop;
+  logic [WALK_SLOTS-1:0] report_hold;
   logic [WALK_SLOTS-1:0][TREE_ENTRY_W-1:0] report_entry;
   logic [WALK_SLOTS-1:0] report_grant;
   logic [WALK_SLOTS-1:0] fault_valid;
@@ -197,48 +212,58 @@ module bm_tree_engine
   logic launch_req_grant;
   logic launch_rsp_valid;
   logic [WALK_SLOTS-1:0] claim_valid;
+  logic launch_attempt;
   line_addr_t [WALK_SLOTS-1:0] claim_page;
   tree_level_t [WALK_SLOTS-1:0] claim_low;
   tree_level_t [WALK_SLOTS-1:0] claim_high;
 
   bm_tree_launch u_launch (
-      .clk_i              (clk_gated),
-      .rst_ni             (rst_ni),
-      .flush_i            (ctrl_flush_i),
-      .abort_i            (abort),
-      .cfg_i              (cfg_i),
-      .verify_valid_i     (cache_tree_verify_valid_i),
-      .verify_line_i      (cache_tree_verify_line_i),
-      .verify_mshr_i      (cache_tree_verify_mshr_i),
-      .verify_ready_o     (tree_cache_verify_ready_o),
-      .update_valid_i     (cache_tree_update_valid_i),
-      .update_line_i      (cache_tree_update_line_i),
-      .update_level_i     (cache_tree_update_level_i),
-      .update_entry_i     (cache_tree_update_entry_i),
-      .update_ready_o     (tree_cache_update_ready_o),
-      .evict_free_i       (cache_tree_evict_free_i),
-      .verify_pass_o      (tree_cache_verify_pass_o),
-      .verify_pass_mshr_o (tree_cache_verify_pass_mshr_o),
-      .update_pass_o      (tree_cache_update_pass_o),
-      .update_pass_entry_o(tree_cache_update_pass_entry_o),
-      .slot_idle_i        (slot_idle),
-      .slot_release_i     (release_slot),
-      .start_valid_o      (slot_start),
-      .start_o            (start),
-      .start_line_o       (start_line),
-      .stream_busy_i      (stream_busy),
-      .node_req_valid_o   (launch_req_valid),
-      .node_req_o         (launch_req),
-      .node_req_owner_o   (launch_req_owner),
-      .node_req_grant_i   (launch_req_grant),
-      .node_rsp_valid_i   (launch_rsp_valid),
-      .node_rsp_owner_i   (owner_head),
-      .node_rsp_i         (cache_tree_rsp_i),
-      .claim_valid_o      (claim_valid),
-      .claim_page_o       (claim_page),
-      .claim_low_o        (claim_low),
-      .claim_high_o       (claim_high),
-      .busy_o             (launch_busy)
+      .clk_i                (clk_gated),
+      .rst_ni               (rst_ni),
+      .flush_i              (ctrl_flush_i),
+      .abort_i              (abort),
+      .cfg_i                (cfg_i),
+      .verify_valid_i       (cache_tree_verify_valid_i),
+      .verify_line_i        (cache_tree_verify_line_i),
+      .verify_mshr_i        (cache_tree_verify_mshr_i),
+      .verify_ready_o       (tree_cache_verify_ready_o),
+      .update_valid_i       (cache_tree_update_valid_i),
+      .update_line_i        (cache_tree_update_line_i),
+      .update_level_i       (cache_tree_update_level_i),
+      .update_entry_i       (cache_tree_update_entry_i),
+      .update_ready_o       (tree_cache_update_ready_o),
+      .evict_free_i         (cache_tree_evict_free_i),
+      .verify_pass_o        (tree_cache_verify_pass_o),
+      .verify_pass_mshr_o   (tree_cache_verify_pass_mshr_o),
+      .update_pass_o        (tree_cache_update_pass_o),
+      .update_pass_entry_o  (tree_cache_update_pass_entry_o),
+      .verify_wait_i        (cache_tree_verify_wait_i),
+      .verify_wait_line_i   (cache_tree_verify_wait_line_i),
+      .update_wait_i        (cache_tree_update_wait_i),
+      .update_wait_line_i   (cache_tree_update_wait_line_i),
+      .update_wait_level_i  (cache_tree_update_wait_level_i),
+      .verify_prefer_valid_o(tree_cache_verify_prefer_valid_o),
+      .verify_prefer_mshr_o (tree_cache_verify_prefer_mshr_o),
+      .update_prefer_o      (tree_cache_update_prefer_o),
+      .attempt_o            (launch_attempt),
+      .slot_idle_i          (slot_idle),
+      .slot_release_i       (release_slot),
+      .start_valid_o        (slot_start),
+      .start_o              (start),
+      .start_line_o         (start_line),
+      .stream_busy_i        (stream_busy),
+      .node_req_valid_o     (launch_req_valid),
+      .node_req_o           (launch_req),
+      .node_req_owner_o     (launch_req_owner),
+      .node_req_grant_i     (launch_req_grant),
+      .node_rsp_valid_i     (launch_rsp_valid),
+      .node_rsp_owner_i     (owner_head),
+      .node_rsp_i           (cache_tree_rsp_i),
+      .claim_valid_o        (claim_valid),
+      .claim_page_o         (claim_page),
+      .claim_low_o          (claim_low),
+      .claim_high_o         (claim_high),
+      .busy_o               (launch_busy)
   );
 
   // The streamed line of an update walk goes to the buffer of its own level in its slot
@@ -343,6 +368,8 @@ module bm_tree_engine
         .b_index_i          (b_index),
         .report_valid_o     (report_valid[s]),
         .report_drop_o      (report_drop[s]),
+        .report_hold_o      (report_hold[s]),
+        .held_i             (cache_tree_held_i[s]),
         .report_entry_o     (report_entry[s]),
         .report_grant_i     (report_grant[s]),
         .pinned_o           (slot_pinned[s]),
@@ -365,6 +392,9 @@ module bm_tree_engine
   assign tree_cache_update_done_o  = |report_valid;
   assign tree_cache_update_drop_o  = (|report_valid) && report_drop[report_slot];
   assign tree_cache_update_entry_o = report_entry[report_slot];
+  assign tree_cache_update_hold_o  = (|report_valid) && report_hold[report_slot];
+  assign tree_cache_update_slot_o  = report_slot;
+  assign tree_cache_slot_release_o = release_slot;
 
   // Node requests to the metadata cache. The line reader's insert beats go first and keep the
   // port for the four words of a node, then the launcher, then the lowest slot that asks.
@@ -638,11 +668,12 @@ module bm_tree_engine
   assign clock_enable = !all_idle || buffers_busy || cache_tree_verify_valid_i
       || cache_tree_update_valid_i || cache_tree_line_valid_i || mem_tree_r_valid_i
       || mem_tree_b_valid_i || mac_tree_gen_valid_i || root_clear || fault_valid_q
-      || cache_tree_rsp_valid_i || owner_valid || cache_req_valid_q || launch_busy;
+      || cache_tree_rsp_valid_i || owner_valid || cache_req_valid_q || launch_busy
+      || (|cache_tree_verify_wait_i) || (|cache_tree_update_wait_i);
 
   logic unused_signals;
   assign unused_signals = ^{cache_tree_rsp_i.err, cache_tree_rsp_i.tag, owner_valid,
                             slot_update, slot_pinned, claim_valid, claim_page, claim_low,
-                            claim_high};
+                            claim_high, launch_attempt};
 
 endmodule

@@ -2,9 +2,10 @@
 // path for the lowest ancestor on chip, claims every node below that ancestor together with a
 // free slot, and probes the path again under the claims, pinning the ancestor for an update walk.
 // Only a second probe that agrees with the first starts the walk, so a slot never holds an entry
-// older than its claims. A path that meets an outstanding line is retried after an eviction entry
-// frees, and a claim that collides after a slot releases its own, and the request waits outside
-// the slots meanwhile.
+// older than its claims. Every request the cache shows as waiting gets an age, and the oldest one
+// holds a reservation: once three other walks have started ahead of it, only its own walk and
+// those of its outstanding ancestors may start. A failed attempt hands the request back to the
+// cache until a walk releases its claims or a node's eviction entry frees.
 module bm_tree_launch
   import bm_pkg::*;
   import bm_tree_pkg::*;
@@ -30,6 +31,17 @@ module bm_tree_launch
     output logic        [ TREE_MSHR_W-1:0] verify_pass_mshr_o,
     output logic                           update_pass_o,
     output logic        [TREE_ENTRY_W-1:0] update_pass_entry_o,
+
+    // Waiting requests and the reservation of the oldest
+    input  logic        [        NUM_MSHRS-1:0] verify_wait_i,
+    input  line_addr_t  [        NUM_MSHRS-1:0] verify_wait_line_i,
+    input  logic        [NUM_EVICT_ENTRIES-1:0] update_wait_i,
+    input  line_addr_t  [NUM_EVICT_ENTRIES-1:0] update_wait_line_i,
+    input  tree_level_t [NUM_EVICT_ENTRIES-1:0] update_wait_level_i,
+    output logic                                verify_prefer_valid_o,
+    output logic        [      TREE_MSHR_W-1:0] verify_prefer_mshr_o,
+    output logic        [NUM_EVICT_ENTRIES-1:0] update_prefer_o,
+    output logic                                attempt_o,
 
     // Slots
     input  logic        [WALK_SLOTS-1:0] slot_idle_i,
@@ -58,6 +70,10 @@ module bm_tree_launch
 );
 
   localparam int unsigned PENDING_W = 4;
+  localparam int unsigned REQUESTERS = NUM_MSHRS + NUM_EVICT_ENTRIES;
+  localparam int unsigned REQUESTER_W = $clog2(REQUESTERS);
+  localparam int unsigned SETTLE_CYCLES = 4;
+  localparam logic [WALK_SLOT_W-1:0] AHEAD_MAX = WALK_SLOT_W'(WALK_SLOTS - 1);
 
   typedef enum logic [2:0] {
     LAUNCH_IDLE   = 3'd0,
@@ -81,6 +97,8 @@ module bm_tree_launch
   logic [TREE_ENTRY_W-1:0] cand_entry_q;
   logic [WALK_SLOT_W-1:0] slot_q;
   logic last_update_q;
+  logic cand_oldest_q;
+  logic cand_heir_q;
 
   tree_level_t top_level;
   assign top_level = cfg_i.tree_depth - 1'b1;
@@ -108,6 +126,11 @@ module bm_tree_launch
   assign probing = (state_q == LAUNCH_FIRST) || (state_q == LAUNCH_SECOND);
   assign probe_fire = node_req_valid_o && node_req_grant_i && (state_q != LAUNCH_UNPIN);
 
+  // The oldest request probes its first pass one level at a time with pinning probes, so that the
+  // first ancestor it finds stays on chip until its second pass
+  logic pin_first;
+  assign pin_first = cand_oldest_q && (state_q == LAUNCH_FIRST);
+
   // Results of the two passes
 
   logic found_q;
@@ -116,15 +139,17 @@ module bm_tree_launch
   logic stale_q;
   logic pinned_q;
   logic free_seen_q;
+  logic release_seen_q;
+  logic events_seen;
   tree_entry_t trusted_q;
   line_addr_t anchor_line_q;
   logic conflict_q;
   logic [WALK_SLOTS-1:0] collide_q;
-  logic conflict_held;
 
   // The first pass stops at its first hit, and the answers of the levels below it are all on
   // their way by then
-  assign probes_sent = (probe_level_q > probe_last_q) || (state_q == LAUNCH_FIRST && found_q);
+  assign probes_sent = (probe_level_q > probe_last_q)
+      || (state_q == LAUNCH_FIRST && (found_q || (pin_first && outstanding_q)));
   assign probes_done = probes_sent && (pending_q == '0) && !node_rsp_valid_i;
 
   tree_level_t answer_level;
@@ -147,15 +172,9 @@ module bm_tree_launch
   assign answer_pos  = pos_of(cand_page_q, answer_level - 1'b1);
   assign answer_half = answer_pos[0];
 
-  // Candidate choice. The two channels take turns, and a channel whose request is waiting for a
-  // free entry or a released claim is passed over.
+  // Candidate choice. The two channels take turns, and the reservation of the oldest waiting
+  // request holds back the others.
 
-  logic update_wait_free_q;
-  logic update_wait_claim_q;
-  line_addr_t update_blocked_line_q;
-  logic verify_wait_free_q;
-  logic verify_wait_claim_q;
-  line_addr_t verify_blocked_line_q;
   logic update_usable;
   logic verify_usable;
   logic take_update;
@@ -177,10 +196,178 @@ module bm_tree_launch
     end
   end
 
-  assign update_usable = update_valid_i && !stream_busy_i && (abort_i || !((update_wait_free_q
-      || update_wait_claim_q) && update_blocked_line_q == update_line_i));
-  assign verify_usable = verify_valid_i && (abort_i || !((verify_wait_free_q
-      || verify_wait_claim_q) && verify_blocked_line_q == verify_line_i));
+  // Waiting requests in age order. Miss registers are requesters 0 to 7 and eviction entries 8 to
+  // 15. older_q[i][j] is set when i began to wait before j.
+
+  logic [REQUESTERS-1:0] wait_now;
+  logic [REQUESTERS-1:0] wait_q;
+  logic [REQUESTERS-1:0] wait_rise;
+  logic [REQUESTERS-1:0][REQUESTERS-1:0] older_q;
+
+  assign wait_now  = abort_i ? '0 : {update_wait_i, verify_wait_i};
+  assign wait_rise = wait_now & ~wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if (flush_i) begin
+      wait_q <= '0;
+    end else if (wait_now != wait_q) begin
+      wait_q <= wait_now;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else if (|wait_rise) begin
+      for (int i = 0; i < REQUESTERS; i++) begin
+        for (int j = 0; j < REQUESTERS; j++) begin
+          if (wait_rise[i]) begin
+            older_q[i][j] <= wait_rise[j] && (j > i);
+          end else if (wait_rise[j]) begin
+            older_q[i][j] <= wait_q[i];
+          end
+        end
+      end
+    end
+  end
+
+  logic [REQUESTERS-1:0] oldest;
+  logic oldest_found;
+  logic [REQUESTER_W-1:0] oldest_index;
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_oldest
+    logic [REQUESTERS-1:0] ahead;
+    for (genvar q = 0; q < REQUESTERS; q++) begin : g_ahead
+      assign ahead[q] = wait_q[q] && older_q[q][r];
+    end
+    assign oldest[r] = wait_q[r] && !(|ahead);
+  end
+
+  always_comb begin
+    oldest_found = 1'b0;
+    oldest_index = '0;
+    for (int r = REQUESTERS - 1; r >= 0; r--) begin
+      if (oldest[r]) begin
+        oldest_found = 1'b1;
+        oldest_index = REQUESTER_W'(r);
+      end
+    end
+  end
+
+  logic oldest_valid_q;
+  logic [REQUESTER_W-1:0] oldest_q;
+  logic oldest_change;
+  logic oldest_valid;
+  logic oldest_update;
+  logic [TREE_ENTRY_W-1:0] oldest_slot;
+
+  assign oldest_change = (oldest_found != oldest_valid_q) || (oldest_index != oldest_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_valid_q <= 1'b0;
+      oldest_q <= '0;
+    end else if (flush_i) begin
+      oldest_valid_q <= 1'b0;
+    end else if (oldest_change) begin
+      oldest_valid_q <= oldest_found;
+      oldest_q <= oldest_index;
+    end
+  end
+
+  // The reservation ends in the first fail cycle
+  assign oldest_valid  = oldest_valid_q && !abort_i;
+  assign oldest_update = oldest_q[REQUESTER_W-1];
+  assign oldest_slot   = oldest_q[TREE_ENTRY_W-1:0];
+
+  // Path of the oldest request. An eviction entry whose line lies on it inherits the age of the
+  // oldest, so that the line the oldest waits for is never held back by its reservation. The
+  // path is rebuilt over four cycles after the oldest changes, and heirs count only after that.
+
+  line_addr_t oldest_line_q;
+  tree_level_t oldest_level_q;
+  line_addr_t oldest_base_q;
+  line_addr_t oldest_page_q;
+  line_addr_t [WALK_LEVELS-1:1] oldest_path_q;
+  logic [NUM_EVICT_ENTRIES-1:0] heir_q;
+  logic [2:0] settle_q;
+  logic settled;
+  logic [NUM_EVICT_ENTRIES-1:0] heir;
+
+  always_ff @(posedge clk_i) begin
+    if (oldest_valid_q) begin
+      oldest_line_q <= oldest_update ? update_wait_line_i[oldest_slot]
+          : verify_wait_line_i[oldest_slot];
+      oldest_level_q <= oldest_update ? update_wait_level_i[oldest_slot] : '0;
+      oldest_base_q <= level_base(
+          cfg_i.ctr_base_line,
+          cfg_i.tree_base_line,
+          oldest_update ? update_wait_level_i[oldest_slot][WALK_LEVEL_W-1:0] : '0
+      );
+      oldest_page_q <= (oldest_line_q - oldest_base_q) << (3 * oldest_level_q);
+    end
+  end
+
+  for (genvar k = 1; k < WALK_LEVELS; k++) begin : g_oldest_path
+    always_ff @(posedge clk_i) begin
+      if (oldest_valid_q) begin
+        oldest_path_q[k] <= level_base(cfg_i.ctr_base_line, cfg_i.tree_base_line,
+                                       WALK_LEVEL_W'(k)) + node_of(oldest_page_q, tree_level_t'(k));
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_EVICT_ENTRIES; e++) begin : g_heir
+    logic [WALK_LEVEL_W-1:0] level;
+    assign level = update_wait_level_i[e][WALK_LEVEL_W-1:0];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        heir_q[e] <= 1'b0;
+      end else if (heir_q[e] || oldest_valid_q) begin
+        heir_q[e] <= oldest_valid_q && update_wait_i[e]
+            && (update_wait_level_i[e] > oldest_level_q) && (level != '0)
+            && (update_wait_line_i[e] == oldest_path_q[level]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (oldest_change || flush_i) begin
+      settle_q <= '0;
+    end else if (!settled) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  assign settled = (settle_q == 3'(SETTLE_CYCLES));
+  assign heir = heir_q & {NUM_EVICT_ENTRIES{settled && oldest_valid}};
+
+  // Walks of other requests that started while the oldest waited. The count restarts whenever
+  // another request becomes the oldest.
+  logic [WALK_SLOT_W-1:0] ahead_q;
+  logic room;
+  logic verify_oldest;
+  logic update_oldest;
+  logic update_heir;
+
+  assign room = !oldest_valid || (ahead_q < AHEAD_MAX);
+  assign verify_oldest = oldest_valid && !oldest_update && (oldest_slot == verify_mshr_i);
+  assign update_oldest = oldest_valid && oldest_update && (oldest_slot == update_entry_i);
+  assign update_heir = heir[update_entry_i];
+
+  assign verify_prefer_valid_o = oldest_valid && !oldest_update;
+  assign verify_prefer_mshr_o = oldest_slot;
+  assign update_prefer_o = heir | ({NUM_EVICT_ENTRIES{oldest_valid && oldest_update}}
+      & (NUM_EVICT_ENTRIES'(1) << oldest_slot));
+
+  assign update_usable = update_valid_i && !stream_busy_i
+      && (abort_i || room || update_oldest || update_heir);
+  assign verify_usable = verify_valid_i && (abort_i || room || verify_oldest);
   assign take_update = (state_q == LAUNCH_IDLE) && slot_found && update_usable
       && (!verify_usable || !last_update_q);
   assign take_verify = (state_q == LAUNCH_IDLE) && slot_found && verify_usable && !take_update;
@@ -202,21 +389,52 @@ module bm_tree_launch
       : (verify_valid_i && verify_line_i == cand_line_q && verify_mshr_i == cand_mshr_q);
   assign commit_ok = (state_q == LAUNCH_COMMIT) && !stale_q && !outstanding_q && same_request
       && !abort_i && !(cand_update_q && stream_busy_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= '0;
+    end else if (oldest_change || flush_i) begin
+      ahead_q <= '0;
+    end else if (commit_ok && !cand_oldest_q && !cand_heir_q && oldest_valid_q
+                 && ahead_q < AHEAD_MAX) begin
+      ahead_q <= ahead_q + 1'b1;
+    end
+  end
   assign unpin_fire = (state_q == LAUNCH_UNPIN) && node_req_valid_o && node_req_grant_i;
   assign unpin_done = (state_q == LAUNCH_UNPIN) && !pinned_q && (pending_q == '0)
       && !node_rsp_valid_i;
 
-  // A path that meets an outstanding line waits for the next free entry, unless one freed since
-  // its probes went out
-  logic first_blocked;
+  // An attempt that fails hands its request back, unless a walk released its claims or a node's
+  // entry freed while it ran, in which case the request is simply offered again
   logic first_done;
+  logic first_fail;
   logic grant_ok;
   logic grant_fail;
+  logic commit_fail;
+  logic fail;
+  logic fail_pass;
+  logic pass_pending_q;
+  logic pass_fire;
 
   assign first_done = (state_q == LAUNCH_FIRST) && probes_done;
-  assign first_blocked = first_done && outstanding_q;
+  assign first_fail = first_done && (outstanding_q || abort_i);
   assign grant_ok = (state_q == LAUNCH_GRANT) && !conflict_q && slot_free[slot_q];
   assign grant_fail = (state_q == LAUNCH_GRANT) && !grant_ok;
+  assign commit_fail = (state_q == LAUNCH_COMMIT) && !commit_ok;
+  assign fail = first_fail || grant_fail || commit_fail;
+  assign fail_pass = !abort_i && (first_fail || grant_fail
+      || (commit_fail && same_request && (stale_q || outstanding_q)));
+  assign events_seen = free_seen_q || release_seen_q;
+  assign pass_fire = !events_seen && ((fail && !pinned_q && fail_pass)
+      || (unpin_done && pass_pending_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_pending_q <= 1'b0;
+    end else if (fail || unpin_done) begin
+      pass_pending_q <= fail && fail_pass;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -230,10 +448,14 @@ module bm_tree_launch
         end
         LAUNCH_PAGE: state_q <= LAUNCH_FIRST;
         LAUNCH_FIRST: begin
-          if (first_done) state_q <= (outstanding_q || abort_i) ? LAUNCH_IDLE : LAUNCH_CLAIM;
+          if (first_fail) state_q <= pinned_q ? LAUNCH_UNPIN : LAUNCH_IDLE;
+          else if (first_done) state_q <= LAUNCH_CLAIM;
         end
         LAUNCH_CLAIM: state_q <= LAUNCH_GRANT;
-        LAUNCH_GRANT: state_q <= grant_ok ? LAUNCH_SECOND : LAUNCH_IDLE;
+        LAUNCH_GRANT: begin
+          if (grant_ok) state_q <= LAUNCH_SECOND;
+          else state_q <= pinned_q ? LAUNCH_UNPIN : LAUNCH_IDLE;
+        end
         LAUNCH_SECOND: if (probes_done) state_q <= LAUNCH_COMMIT;
         LAUNCH_COMMIT: begin
           if (commit_ok) state_q <= LAUNCH_IDLE;
@@ -267,6 +489,16 @@ module bm_tree_launch
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_oldest_q <= 1'b0;
+      cand_heir_q   <= 1'b0;
+    end else if (take) begin
+      cand_oldest_q <= !abort_i && (take_update ? update_oldest : verify_oldest);
+      cand_heir_q   <= !abort_i && take_update && update_heir;
+    end
+  end
+
   // The path is named by the index of its leftmost counter block, so that a node of level b
   // and a counter block share one node function. The base of the candidate's level is picked at
   // the take, which keeps the level multiplexer out of the subtraction.
@@ -284,64 +516,12 @@ module bm_tree_launch
     end
   end
 
-  // Blocked channels
+  // Hand-back
 
-  logic block_free;
-  logic block_claim;
-  logic block_free_update;
-  logic block_claim_update;
-  logic block_free_verify;
-  logic block_claim_verify;
-  assign block_free = first_blocked && !free_seen_q;
-  assign block_claim = grant_fail && conflict_held;
-  assign block_free_update = block_free && cand_update_q;
-  assign block_claim_update = block_claim && cand_update_q;
-  assign block_free_verify = block_free && !cand_update_q;
-  assign block_claim_verify = block_claim && !cand_update_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      update_wait_free_q  <= 1'b0;
-      update_wait_claim_q <= 1'b0;
-      verify_wait_free_q  <= 1'b0;
-      verify_wait_claim_q <= 1'b0;
-    end else if (flush_i) begin
-      update_wait_free_q  <= 1'b0;
-      update_wait_claim_q <= 1'b0;
-      verify_wait_free_q  <= 1'b0;
-      verify_wait_claim_q <= 1'b0;
-    end else begin
-      // A withdrawn request forgets that it was waiting. Both reasons share the blocked line, so
-      // a new block clears the other reason, which may belong to another line.
-      if (evict_free_i || !update_valid_i || (block_free_update || block_claim_update)) begin
-        update_wait_free_q <= block_free_update && !evict_free_i && update_valid_i;
-      end
-      if ((|slot_release_i) || !update_valid_i || (block_free_update || block_claim_update)) begin
-        update_wait_claim_q <= block_claim_update && !(|slot_release_i) && update_valid_i;
-      end
-      if (evict_free_i || !verify_valid_i || (block_free_verify || block_claim_verify)) begin
-        verify_wait_free_q <= block_free_verify && !evict_free_i && verify_valid_i;
-      end
-      if ((|slot_release_i) || !verify_valid_i || (block_free_verify || block_claim_verify)) begin
-        verify_wait_claim_q <= block_claim_verify && !(|slot_release_i) && verify_valid_i;
-      end
-    end
-  end
-
-  // A blocked request is handed back, so that the cache offers the next one meanwhile
-  assign verify_pass_o = block_free_verify || block_claim_verify;
+  assign verify_pass_o = pass_fire && !cand_update_q;
   assign verify_pass_mshr_o = cand_mshr_q;
-  assign update_pass_o = block_free_update || block_claim_update;
+  assign update_pass_o = pass_fire && cand_update_q;
   assign update_pass_entry_o = cand_entry_q;
-
-  always_ff @(posedge clk_i) begin
-    if ((block_free || block_claim) && cand_update_q) begin
-      update_blocked_line_q <= cand_line_q;
-    end
-    if ((block_free || block_claim) && !cand_update_q) begin
-      verify_blocked_line_q <= cand_line_q;
-    end
-  end
 
   // Probe sequencing. The lines of the path are computed one level a cycle into a table, which
   // keeps the address adder out of the path into the cache request register, and a probe goes
@@ -407,18 +587,22 @@ module bm_tree_launch
 
   logic pin_level;
   assign pin_level = cand_update_q && (state_q == LAUNCH_SECOND) && found_q
-      && (probe_level_q == hit_level_q);
+      && (probe_level_q == hit_level_q) && !pinned_q;
+
+  logic probe_quiet;
+  assign probe_quiet = (pending_q == '0) && !node_rsp_valid_i;
 
   always_comb begin
-    node_req_valid_o = (probing && probe_level_q < path_level_q && !probes_sent)
-        || ((state_q == LAUNCH_UNPIN) && pinned_q && pending_q == '0 && !node_rsp_valid_i);
+    node_req_valid_o = (probing && probe_level_q < path_level_q && !probes_sent
+        && (!pin_first || probe_quiet))
+        || ((state_q == LAUNCH_UNPIN) && pinned_q && probe_quiet);
     node_req_o = '{
-        op: pin_level ? META_OP_PIN_PROBE : META_OP_PROBE,
+        op: (pin_level || pin_first) ? META_OP_PIN_PROBE : META_OP_PROBE,
         cls: META_CLASS_TREE,
         line_addr: probe_line,
         word: BEAT_W'(pos_of(cand_page_q, probe_level_q - 1'b1) >> 1),
         wmask: 2'b11,
-        wdata: pin_level ? AXI_DATA_W'(probe_level_q) : '0,
+        wdata: (pin_level || pin_first) ? AXI_DATA_W'(probe_level_q) : '0,
         tag: META_TAG_W'(slot_q)
     };
     node_req_owner_o = '{
@@ -444,29 +628,30 @@ module bm_tree_launch
       stale_q <= 1'b0;
       pinned_q <= 1'b0;
       free_seen_q <= 1'b0;
+      release_seen_q <= 1'b0;
     end else if (flush_i) begin
       found_q <= 1'b0;
       outstanding_q <= 1'b0;
       stale_q <= 1'b0;
       pinned_q <= 1'b0;
       free_seen_q <= 1'b0;
+      release_seen_q <= 1'b0;
     end else begin
       if (state_q == LAUNCH_PAGE) begin
         found_q <= 1'b0;
         outstanding_q <= 1'b0;
-        free_seen_q <= 1'b0;
+        pinned_q <= 1'b0;
       end else if (answer_first && !found_q) begin
         if (answer_out) outstanding_q <= 1'b1;
         if (answer_hit) begin
           found_q <= 1'b1;
           hit_level_q <= answer_level;
+          if (cand_oldest_q) pinned_q <= 1'b1;
         end
       end
       if (grant_ok) begin
         stale_q <= 1'b0;
         outstanding_q <= 1'b0;
-        pinned_q <= 1'b0;
-        free_seen_q <= 1'b0;
       end else if (answer_second) begin
         if (answer_out) outstanding_q <= 1'b1;
         if (answer_level == anchor_level ? !answer_hit : answer_hit) stale_q <= 1'b1;
@@ -474,14 +659,18 @@ module bm_tree_launch
       end else if (node_rsp_valid_i && node_rsp_owner_i.kind == NODE_REQ_UNPIN) begin
         pinned_q <= 1'b0;
       end
-      if (evict_free_i) begin
-        free_seen_q <= 1'b1;
+      if (state_q == LAUNCH_PAGE || evict_free_i) begin
+        free_seen_q <= evict_free_i;
+      end
+      if (state_q == LAUNCH_PAGE || (|slot_release_i)) begin
+        release_seen_q <= |slot_release_i;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (answer_second && answer_level == anchor_level) begin
+    if ((answer_second && answer_level == anchor_level)
+        || (answer_first && !found_q && answer_hit)) begin
       trusted_q <= answer_half ? node_rsp_i.rdata[AXI_DATA_W-1:TAG_W] : node_rsp_i.rdata[TAG_W-1:0];
       anchor_line_q <= path_line_q[answer_level[WALK_LEVEL_W-1:0]];
     end
@@ -521,7 +710,6 @@ module bm_tree_launch
   // A claim released since the check leaves no release to wait for, so the launch is simply
   // tried again
   assign conflict_q = |collide_q;
-  assign conflict_held = |(collide_q & claim_valid_q & ~slot_release_i);
 
   for (genvar s = 0; s < WALK_SLOTS; s++) begin : g_claim
     logic claim_here;
@@ -597,8 +785,10 @@ module bm_tree_launch
   assign claim_low_o = claim_low_q;
   assign claim_high_o = claim_high_q;
 
+  assign attempt_o = take && !abort_i;
+
   assign busy_o = (state_q != LAUNCH_IDLE) || (pending_q != '0) || (|claim_valid_q)
-      || update_wait_free_q || update_wait_claim_q || verify_wait_free_q || verify_wait_claim_q;
+      || (|wait_q) || oldest_valid_q || (|heir_q);
 
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i.protect, cfg_i.fail, cfg_i.region_base, cfg_i.region_log2,

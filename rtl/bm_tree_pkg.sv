@@ -30,12 +30,13 @@ package bm_tree_pkg;
   } job_kind_e;
 
   // One pass over a buffered line. The line can be read as all zero, and the buffer's own entry
-  // can replace the one it was read with.
+  // can replace the one it was read with. An insert that may push a dirty victim out is marked.
   typedef struct packed {
     job_kind_e kind;
     node_index_t index;
     logic zero;
     logic replace;
+    logic push;
     logic fail;
     logic [TREE_MSHR_W-1:0] mshr;
   } line_job_t;

@@ -54,6 +54,7 @@ module bm_tree_walk
     output logic                          in_check_o,
     input  tree_entry_t [ TREE_ARITY-1:0] root_i,
     output logic                          root_write_o,
+    input  logic                          held_i,
     output logic        [ENTRY_POS_W-1:0] root_write_pos_o,
     output tree_entry_t                   root_write_entry_o,
 
@@ -69,6 +70,7 @@ module bm_tree_walk
     // End of an update walk towards the eviction buffer
     output logic                    report_valid_o,
     output logic                    report_drop_o,
+    output logic                    report_hold_o,
     output logic [TREE_ENTRY_W-1:0] report_entry_o,
     input  logic                    report_grant_i,
 
@@ -106,6 +108,7 @@ module bm_tree_walk
   logic reported_q;
   logic pinned_q;
   logic patch_sent_q;
+  logic hold_q;
   line_addr_t page_q;
   tree_level_t bottom_q;
   tree_level_t top_q;
@@ -184,6 +187,13 @@ module bm_tree_walk
   assign rebuild_done = (level_q > top_q);
   assign insert_done = (level_q > top_q) || abort_q;
   assign insert_skip = !update_q && zero_q[level];
+
+  // The lowest rebuilt node of an update walk may push a dirty victim into the walk's own
+  // eviction entry, so it waits until that entry is held for it after its write's B
+  logic insert_push;
+  logic insert_wait;
+  assign insert_push = update_q && (level_q == bottom_q + 1'b1);
+  assign insert_wait = insert_push && hold_q && !held_i;
   assign patch_fire = (state_q == WALK_PATCH) && node_req_valid_o && node_req_grant_i && !abort_q;
   assign unpin_fire = (state_q == WALK_DRAIN) && node_req_valid_o && node_req_grant_i;
   assign drained = (state_q == WALK_DRAIN) && (writes_q == '0) && !job_open_q && !node_pending_i
@@ -353,21 +363,27 @@ module bm_tree_walk
       patch_sent_q <= 1'b0;
       reported_q <= 1'b0;
       ending_q <= 1'b0;
+      hold_q <= 1'b0;
     end else if (flush_i) begin
       pinned_q <= 1'b0;
       patch_sent_q <= 1'b0;
       reported_q <= 1'b0;
       ending_q <= 1'b0;
+      hold_q <= 1'b0;
     end else if (start) begin
       pinned_q <= start_i.pinned;
       patch_sent_q <= 1'b0;
       reported_q <= 1'b0;
       ending_q <= 1'b0;
+      hold_q <= 1'b0;
     end else begin
       if (drained) ending_q <= 1'b1;
       if (patch_fire || unpin_fire) pinned_q <= 1'b0;
       if (patch_fire) patch_sent_q <= 1'b1;
-      if (state_q == WALK_REPORT && report_grant_i) reported_q <= 1'b1;
+      if (state_q == WALK_REPORT && report_grant_i) begin
+        reported_q <= 1'b1;
+        hold_q <= report_hold_o;
+      end
     end
   end
 
@@ -449,6 +465,7 @@ module bm_tree_walk
         index: {WALK_SLOT_W'(SLOT), level},
         zero: zero_q[level],
         replace: 1'b1,
+        push: 1'b0,
         fail: 1'b0,
         mshr: mshr_q
     };
@@ -462,6 +479,7 @@ module bm_tree_walk
       job_o.kind = JOB_INSERT;
       job_o.replace = update_q;
       job_o.zero = update_q && zero_q[level];
+      job_o.push = insert_push;
     end else if (state_q == WALK_WRITE) begin
       job_o.kind = JOB_WRITE;
     end
@@ -469,7 +487,7 @@ module bm_tree_walk
 
   assign job_valid_o = (state_q == WALK_FILL) || (state_q == WALK_HASH && !abort_q)
       || (state_q == WALK_WRITE && !abort_q)
-      || (state_q == WALK_INSERT && !insert_done && !insert_skip);
+      || (state_q == WALK_INSERT && !insert_done && !insert_skip && !insert_wait && !abort_i);
 
   assign check_request_o = (state_q == WALK_CHECK_WAIT);
 
@@ -482,6 +500,7 @@ module bm_tree_walk
   assign report_valid_o = (state_q == WALK_REPORT);
   assign report_drop_o = drop_q || abort_q;
   assign report_entry_o = entry_q;
+  assign report_hold_o = update_q && !drop_q && !abort_q && (top_q > bottom_q);
 
   // Faults: a failed check, or an error response to a node write of this walk
 

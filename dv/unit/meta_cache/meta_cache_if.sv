@@ -44,5 +44,7 @@ interface meta_cache_if (
   logic [AXI_DATA_W-1:0] line_data;
   logic update_done;
   logic [EVICT_ENTRY_W-1:0] update_done_entry;
+  logic update_keep;
+  logic [META_PIN_SLOTS-1:0] held;
   logic evict_free;
 endinterface

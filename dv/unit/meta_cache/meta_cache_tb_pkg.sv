@@ -712,6 +712,9 @@ package meta_cache_tb_pkg;
     bit update_hold;
     bit update_done;
     logic [EVICT_ENTRY_W-1:0] update_entry;
+    // The next update walk to end asks for its entry to be held for walk slot 0
+    bit keep_next;
+    bit update_keep;
     line_data_t walked[line_addr_t];
     logic [TREE_LEVEL_W-1:0] update_levels[$];
     int unsigned verify_walks;
@@ -750,6 +753,8 @@ package meta_cache_tb_pkg;
       tree_fill_valid = 0;
       update_ready = 0;
       update_done = 0;
+      update_keep = 0;
+      keep_next = 0;
       foreach (fill_busy[i]) fill_busy[i] = 0;
       foreach (write_busy[i]) write_busy[i] = 0;
       ar_ready = 0;
@@ -999,11 +1004,14 @@ package meta_cache_tb_pkg;
         end
       end
       update_done = 0;
+      update_keep = 0;
       if (updates.size() > 0) begin
         int unsigned pick;
         pick = $urandom_range(updates.size() - 1, 0);
         if (updates[pick].beats == BEATS_PER_LINE && updates[pick].due <= cycle) begin
           update_done = 1;
+          update_keep = keep_next;
+          keep_next = 0;
           update_entry = updates[pick].entry;
           walked[updates[pick].line] = updates[pick].data;
           updates.delete(pick);

@@ -81,7 +81,19 @@ module tb_meta_cache #(
       .tree_cache_verify_pass_mshr_i('0),
       .tree_cache_update_pass_i (1'b0),
       .tree_cache_update_pass_entry_i('0),
-      .tree_cache_walk_release_i(1'b0)
+      .tree_cache_walk_release_i(1'b0),
+      .cache_tree_verify_wait_o(),
+      .cache_tree_verify_wait_line_o(),
+      .cache_tree_update_wait_o(),
+      .cache_tree_update_wait_line_o(),
+      .cache_tree_update_wait_level_o(),
+      .tree_cache_verify_prefer_valid_i(1'b0),
+      .tree_cache_verify_prefer_mshr_i(3'd0),
+      .tree_cache_update_prefer_i('0),
+      .tree_cache_update_hold_i(vif.update_keep),
+      .tree_cache_update_slot_i(2'd0),
+      .cache_tree_held_o(vif.held),
+      .tree_cache_slot_release_i('0)
   );
 
   meta_env env;
@@ -107,6 +119,7 @@ module tb_meta_cache #(
       vif.update_ready = env.memory.update_ready;
       vif.update_done = env.memory.update_done;
       vif.update_done_entry = env.memory.update_entry;
+      vif.update_keep = env.memory.update_keep;
       env.resolve();
     end
   end
@@ -384,6 +397,7 @@ module tb_meta_cache #(
     vif.tree_fill_valid = 1'b0;
     vif.update_ready = 1'b0;
     vif.update_done = 1'b0;
+    vif.update_keep = 1'b0;
     group_errors = 0;
     failed_groups = 0;
 
@@ -826,6 +840,22 @@ module tb_meta_cache #(
       wait_for_idle("update insert");
       if (dirty_ways(full_set) != META_WAYS) begin
         env.sb.fail($sformatf("%0d dirty ways before the inserts", dirty_ways(full_set)));
+      end
+
+      // The victim goes into the entry held for slot 0, which the update walk of a dirty counter
+      // block leaves behind at its write's B
+      begin
+        line_addr_t counter[$];
+        line_addr_t sweep[$];
+        class_lines(base_tag + TAG_W'(DIRECTED_DATA_TAG + 120), sets_used[2], 1, 1, counter);
+        class_lines(base_tag + TAG_W'(DIRECTED_DATA_TAG + 130), sets_used[2], META_WAYS, 1, sweep);
+        directed(0, counter[0], META_OP_WRITE, 2'd0, random_word());
+        wait_for_clients("update insert");
+        env.memory.keep_next = 1;
+        foreach (sweep[k]) directed(0, sweep[k], META_OP_READ, 2'd0, '0);
+        wait_for_clients("update insert");
+        for (int c = 0; c < 20_000 && !vif.held[0]; c++) @(negedge clk);
+        if (!vif.held[0]) env.sb.fail("no eviction entry held for slot 0");
       end
       insert(nodes[0], 1);
       wait_for_clients("update insert");
