@@ -43,6 +43,8 @@ dv/checkers/bm_mac_share_checker.sv
 dv/checkers/bm_mac_share_bind.sv
 dv/checkers/bm_tree_engine_checker.sv
 dv/checkers/bm_tree_engine_bind.sv
+dv/checkers/bm_tree_progress_checker.sv
+dv/checkers/bm_tree_progress_bind.sv
 dv/checkers/bm_reenc_seq_checker.sv
 dv/checkers/bm_reenc_seq_bind.sv
 dv/checkers/bm_reenc_seq_pick_checker.sv

@@ -29,6 +29,8 @@ dv/checkers/bm_meta_cache_checker.sv
 dv/checkers/bm_meta_cache_bind.sv
 dv/checkers/bm_tree_engine_checker.sv
 dv/checkers/bm_tree_engine_bind.sv
+dv/checkers/bm_tree_progress_checker.sv
+dv/checkers/bm_tree_progress_bind.sv
 dv/common/bm_crypto_pkg.sv
 dv/unit/tree_engine/tree_engine_tb_pkg.sv
 dv/unit/tree_engine/tb_tree_engine.sv
