@@ -227,8 +227,13 @@ the verified block (or an error) back as four fill beats, in cycles that carry
 no memory beat. Verify requests are taken round robin, because a miss register
 that always lost to lower numbers waited for hundreds of thousands of cycles
 under heavy writes. A request that the tree engine hands back because its walk
-cannot start yet is left out of the round until an eviction entry frees or a
-walk releases its claims, so the other miss registers are offered meanwhile.
+cannot start yet is left out of the round until the eviction entry of a tree
+node frees or a walk releases its claims, so the other miss registers are
+offered meanwhile. The tree engine names the oldest waiting request, and when
+that is a miss register the cache offers it ahead of the round whenever it is
+not handed back. The frees of counter-block and MAC-line entries are not
+counted, because only a node can be outstanding on a walk's path, and counting
+them let the data traffic retry blocked requests without end.
 
 A dirty counter block or dirty tree node that is evicted waits in the eviction
 buffer until the tree engine has run its update walk, and only then is it
@@ -237,9 +242,10 @@ the tree is offered first, and the oldest among those of one level (an age
 matrix over the eight entries). A dirty node in the buffer therefore never
 waits behind the walk of its own dirty child, which would wait for the node
 (T2). An entry that the tree engine hands back, because its walk meets a claim
-or an outstanding line, is left out of the offer until an eviction entry frees
+or an outstanding line, is left out of the offer until a node's entry frees
 or a walk releases its claims, and the highest of the others is offered
-instead. Before this, one blocked entry held the offer while three walk slots
+instead. The entries that the tree engine names, which are the oldest waiting
+request and the outstanding nodes on its path, go ahead of the others. Before this, one blocked entry held the offer while three walk slots
 stood idle, and the siblings under other level-1 nodes waited for thousands of
 cycles. T2 still holds, because a child whose parent waits in the buffer meets
 it as an outstanding line and is handed back in turn. The tree engine may take
@@ -295,14 +301,21 @@ pins the way it hit for its walk slot, in one of four pin registers, and
 records the node's level beside its tag. An insert writes a node one row per
 request. A verify walk's insert takes a free way, or else the pseudo-LRU way
 if it holds a clean line that is not pinned, and is dropped otherwise. An
-update walk's insert takes the way that the victim choice of a miss would
-give (a free way first, pinned ways never). If that way holds a dirty line
-and the eviction buffer has a free entry, the line is moved to the buffer as
-for a miss, so it becomes outstanding and a counter block or node gets its
-update walk. With no free entry the insert is dropped, and it never waits for
-one. The insert's first row stays in the decision stage until the
-victim's four rows have been copied out, a few cycles, because the insert
-overwrites them. We keep the stricter rule for verify walks because letting
+update walk's insert of its lowest rebuilt node takes the way that the victim
+choice of a miss would give (a free way first, pinned ways never), and its
+other inserts follow the verify rule. If that way holds a dirty line, the line
+is moved into the eviction entry that is held for the walk's slot, so it
+becomes outstanding and a counter block or node gets its update walk. That
+entry is the walk's own. When the walk reports its line done with rebuilt
+nodes to insert (``tree_cache_update_hold_i``), the entry is kept at its
+write's B instead of being freed, and ``cache_tree_held_o`` tells the slot.
+The walk sends this insert only once its entry is held, so the insert never
+waits in the decision stage or the tree port for an entry, and no other walk
+can take the entry meanwhile. The held entry goes back to the pool when the
+insert's first row has its way, when the slot releases (a walk that aborted
+before the B also cancels the hold), and in the fail state. The insert's first
+row stays in the decision stage until the victim's four rows have been copied
+out, a few cycles, because the insert overwrites them. We keep the stricter rule for verify walks because letting
 them evict pushed hot counter blocks out of the cache. The way stays invalid and reserved until the fourth row
 is in, so a probe never sees half a node. A patch rewrites one entry of a
 pinned node, sets its dirty bit and releases the pin, and an unpin releases a
@@ -337,9 +350,13 @@ entry can arrive. The four rows of the accepted line follow on
 ``cache_tree_line_valid_o``. The tree engine returns the entry on
 ``tree_cache_update_entry_i`` with each ``tree_cache_update_done_i`` pulse,
 with ``tree_cache_update_drop_i`` asserted beside it when the line is to be
-dropped. ``cache_tree_evict_free_o`` pulses for one cycle, one cycle after an
-eviction entry frees, which tells walks waiting on an outstanding line to
-probe again. The tree engine hands a blocked request back with a one-cycle
+dropped. ``cache_tree_evict_free_o`` pulses for one cycle, one cycle after the
+eviction entry of a tree node frees, which tells walks waiting on an
+outstanding line to probe again. ``cache_tree_verify_wait_o`` and
+``cache_tree_update_wait_o`` show every miss register and eviction entry that
+waits for its walk, with their lines and levels, and
+``tree_cache_verify_prefer_valid_i`` (with ``tree_cache_verify_prefer_mshr_i``)
+and ``tree_cache_update_prefer_i`` name the requests to offer first. The tree engine hands a blocked request back with a one-cycle
 pulse on ``tree_cache_verify_pass_i`` (with the miss register on
 ``tree_cache_verify_pass_mshr_i``) or ``tree_cache_update_pass_i`` (with the
 entry on ``tree_cache_update_pass_entry_i``), and pulses
@@ -537,13 +554,17 @@ from the walk's own buffers, so an update walk never needs an eviction entry
 
 For a stream of writes in address order only the first walk under a level-1
 node rebuilds the path. Its rebuilt level-1 node is inserted, pushing a dirty
-MAC line out if need be, and the next seven counter blocks under it cost one
-patch each. The top-level test ``tree_write_stream`` (seed 121, full-line
-writes over 2 MiB, 16 KiB cache, ``s = 26``, five levels) measures 96 node
-writes for 359 counter-block write-backs, 0.27 a block against the limit of
-``D - 1 = 4``, with W beats at 30.3% of the port's peak. When every rebuilt
-node was dropped in a set full of dirty lines, the same test counted 1,280
-node writes for 320 write-backs, 4.00 a block.
+MAC line out into the walk's own entry if need be, and the next seven counter
+blocks under it cost one patch each. The top-level test ``tree_write_stream``
+(seed 121, full-line writes over 2 MiB, 16 KiB cache, ``s = 26``, five
+levels, run with ``make test``) measures 136 node writes for 357
+counter-block write-backs, 0.38 a block against the limit of ``D - 1 = 4``,
+with W beats at 30.3% of the port's peak. While any rebuilt level could push a
+victim into any free entry, it measured 96 node writes for 359 write-backs
+(0.27 a block). The rebuilt nodes above level 1 now follow the clean-way rule
+and are dropped more often, so their paths are rebuilt more often. When every
+rebuilt node was dropped in a set full of dirty lines, the same test counted
+1,280 node writes for 320 write-backs, 4.00 a block.
 
 Walks run side by side in all four slots, verify and update alike. The rules
 that keep them apart are the following.
@@ -581,27 +602,52 @@ Pins
   then exist twice (T3). A launch that fails after pinning unpins before it
   releases its claims.
 
-Outstanding lines A counter block or node is outstanding from the moment it
-enters the eviction buffer until its write's B. A walk never reads or rebuilds
-an outstanding line. A walk whose first probe meets one takes no slot, claim
-or pin. The launcher hands the request back to the cache until an eviction
-entry frees, and then probes it again, and meanwhile launches the other
-requests of either kind. A request blocked by a claim is handed back in the
-same way until a slot releases its claims. An entry that frees while the
-probes are in flight counts, so the request is tried again at once. Among
-eviction entries waiting for their walks, the one highest in the tree starts
-first, so a dirty node in the buffer never waits for its own dirty child's
-walk (T2). A walk's own node writes are covered by its claims.
+Outstanding lines
+  A counter block or node is outstanding from the moment it enters the
+  eviction buffer until its write's B. A walk never reads or rebuilds an
+  outstanding line. A walk whose first probe meets one takes no slot, claim or
+  pin. Every attempt that fails (an outstanding line, a claim that collides,
+  or a second probe that disagrees) hands the request back to the cache, which
+  offers it again once a node's eviction entry frees or a slot releases its
+  claims. Such an event that falls inside the attempt counts, so the request
+  is then tried again at once. Among eviction entries waiting for their
+  walks, the one highest in the tree starts first, so a dirty node in the
+  buffer never waits for its own dirty child's walk (T2). A walk's own node
+  writes are covered by its claims.
+
+Age order
+  The launcher keeps the waiting state of all 16 requesters (the eight miss
+  registers, then the eight eviction entries) from the vectors the cache
+  shows, and an age matrix over them, set when a request begins to wait. The
+  oldest is registered and named to the cache, which offers it first. Once
+  three walks of other requests have started while it is the oldest, the
+  launcher takes no other request until it has started, except the eviction
+  entries on its path. Those inherit its age, because the oldest may be
+  waiting for one of their Bs (P1). The launcher rebuilds the oldest
+  request's path in four pipelined cycles after the oldest changes (line
+  select, page, one adder a level, then one compare an entry), so the age
+  logic adds no path longer than a 34-bit add and compare. The oldest
+  request's first pass probes one level at a time with pinning probes and
+  pins the first ancestor it finds (P5). A verify walk keeps that pin until it
+  ends and unpins it in its drain, like an update walk that ended without a
+  patch. The first fail cycle clears every waiting state and the
+  reservation, because the waiting vectors are masked by the abort.
 
 Inserts
   A verify walk inserts the nodes it verified, and an update walk the nodes it
   rebuilt, clean. A verify walk's node takes only a free way or a clean
-  pseudo-LRU way that is not pinned. An update walk's node may also push a
-  dirty victim into the eviction buffer (see the metadata cache), which keeps
-  the level-1 node of a write stream on chip after the first walk under it.
-  Before that change every walk of the stream found its set full of dirty MAC
-  lines, dropped its level-1 node and rebuilt the whole path for the next
-  counter block. An update walk inserts only after its node writes have their
+  pseudo-LRU way that is not pinned. An update walk's lowest rebuilt node may
+  also push a dirty victim out, into the walk's own eviction entry once that
+  entry's write has its B (P3, see the metadata cache), which keeps the
+  level-1 node of a write stream on chip after the first walk under it. Its
+  other rebuilt nodes follow the verify rule, so a walk pushes out at most
+  one victim and never needs an entry that another request holds. Before
+  inserts could push a victim, every walk of the stream found its set full of
+  dirty MAC lines, dropped its level-1 node and rebuilt the whole path for the
+  next counter block. Before the victim went into the walk's own entry, the
+  insert was dropped whenever the buffer was full, which it is when eight
+  dirty siblings wait under one off-chip node, and every sibling rebuilt the
+  shared path. An update walk inserts only after its node writes have their
   Bs and its patch is answered. Inserted earlier, a rebuilt node could be
   patched, made dirty and written back by another walk while the first write
   is still in flight, with two writes of one line outstanding (W5). Both kinds
@@ -609,10 +655,12 @@ Inserts
   insert or rebuild the same node meanwhile.
 
   The victim's own update walk cannot deadlock against the walk that pushed
-  it out. The insert never waits for an eviction entry or a walk, only for
-  the copy of the victim's rows, which needs nothing but the cache's RAM
-  port. The victim's walk may need claims that the inserting walk holds, and
-  those are released as soon as the insert is answered.
+  it out. The insert waits, in its slot, only for the B of the walk's own
+  write-back, which the eviction buffer issues as soon as the patch is
+  answered and which waits for no walk (P2), and then for the copy of the
+  victim's rows, which needs nothing but the cache's RAM port. The victim's
+  walk may need claims that the inserting walk holds, and those are released
+  as soon as the insert is answered. No insert is issued in the fail state.
 
 Node writes
   Node writes take one of eight write IDs from a pool, and a routing table
@@ -663,9 +711,29 @@ One update walk in five found its parent on chip and needed only the patch.
 These walk figures come from a probe of the slot states that was bound into
 the engine for that run and is not part of the testbench. The counter-hit
 latency test ``r12`` (seed 23) measured a p99 of 6 cycles once verify walks
-no longer waited for update walks. It now measures 7, as does ``latency``
-(seed 24), with the same figure before and after the change to update-walk
+no longer waited for update walks, and 7 after the change to update-walk
 inserts.
+
+With the age order, the reservation of the oldest request and the held entry
+for the victim, the same runs (``make test``) measure the following. The
+reservation and the wait for the walk's own B cost ``random_region`` about 9%
+of its throughput. In ``tree_walk_race`` (seed 49, 4 KiB cache) the longest
+wait of a request for its walk was 4,430 cycles, with 23 walks and 113 launch
+attempts ahead of it, well inside the specified bounds (767 and 25,520). The
+cycle count comes from a probe bound in for that run only. The walk and
+attempt counts are the ones that the progress checker
+``bm_tree_progress_checker`` keeps and asserts in every top-level test.
+
+=================================  ===================  ===================
+Test                               Figure               Before the change
+=================================  ===================  ===================
+``random_region`` (seed 51)        3.3% (489,018 cyc)   3.6% (446,570 cyc)
+``r12`` (seed 23), hit p99         7 cycles (limit 6)   7 cycles
+``latency`` (seed 24), p99         6 cycles             7 cycles
+``tree_write_stream`` (seed 121)   0.38 node writes a   0.27 node writes a
+                                   block, W beats at    block, W beats at
+                                   30.3% of the peak    30.3% of the peak
+=================================  ===================  ===================
 
 Re-encryption sequencer
 -----------------------
