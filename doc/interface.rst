@@ -395,8 +395,10 @@ Waiting request
   A request waits from the first cycle in which the cache shows it to the tree
   engine as waiting for a walk (a miss register that has asked for a verify
   walk, or an eviction entry whose update walk has not started) until the
-  cycle in which its walk starts. A request that the cache withdraws (the
-  fail state, leaving protected mode) stops waiting in that cycle.
+  cycle in which its walk starts. A request that the cache withdraws (a
+  lookup that takes a dirty counter block back from the eviction buffer, the
+  fail state, leaving protected mode) stops waiting in that cycle, and a
+  later request of the same requester begins a new wait.
 
 Age
   Waiting requests are ordered by the cycle in which they began to wait.
