@@ -157,6 +157,23 @@ module bm_meta_evict
   assign match_queued_o = (state_q[match_index_o] == EVICT_QUEUED)
       || (state_q[match_index_o] == EVICT_WALK_WAIT);
 
+  // Held entries, one at most per walk slot
+
+  logic [ENTRY_W-1:0] alloc_index;
+
+  always_comb begin
+    held_valid_o = '0;
+    held_entry_o = '0;
+    for (int e = 0; e < NUM_EVICT_ENTRIES; e++) begin
+      if (held_q[e]) begin
+        held_valid_o[held_slot_q[e]] = 1'b1;
+        held_entry_o[held_slot_q[e]] = ENTRY_W'(e);
+      end
+    end
+  end
+
+  assign alloc_index = alloc_held_i ? held_entry_o[alloc_slot_i] : free_index_o;
+
   // Line store
 
   logic store_read;
@@ -680,23 +697,9 @@ module bm_meta_evict
     end
   end
 
-  // Held entries, one at most per walk slot
-
+  // Held entries end at the victim's allocation, the insert, the slot's release or the fail
+  // state
   logic [NUM_EVICT_ENTRIES-1:0] held_end;
-  logic [ENTRY_W-1:0] alloc_index;
-
-  always_comb begin
-    held_valid_o = '0;
-    held_entry_o = '0;
-    for (int e = 0; e < NUM_EVICT_ENTRIES; e++) begin
-      if (held_q[e]) begin
-        held_valid_o[held_slot_q[e]] = 1'b1;
-        held_entry_o[held_slot_q[e]] = ENTRY_W'(e);
-      end
-    end
-  end
-
-  assign alloc_index = alloc_held_i ? held_entry_o[alloc_slot_i] : free_index_o;
 
   for (genvar e = 0; e < NUM_EVICT_ENTRIES; e++) begin : g_held
     logic keep_set;
