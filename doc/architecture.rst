@@ -301,12 +301,14 @@ pins the way it hit for its walk slot, in one of four pin registers, and
 records the node's level beside its tag. An insert writes a node one row per
 request. A verify walk's insert takes a free way, or else the pseudo-LRU way
 if it holds a clean line that is not pinned, and is dropped otherwise. An
-update walk's insert of its lowest rebuilt node takes the way that the victim
-choice of a miss would give (a free way first, pinned ways never), and its
-other inserts follow the verify rule. If that way holds a dirty line, the line
-is moved into the eviction entry that is held for the walk's slot, so it
-becomes outstanding and a counter block or node gets its update walk. That
-entry is the walk's own. When the walk reports its line done with rebuilt
+update walk's insert takes the way that the victim choice of a miss would give
+(a free way first, pinned ways never). For its lowest rebuilt node
+(``wmask`` 2'b01), a dirty line in that way is moved into the eviction entry
+that is held for the walk's slot. For its other rebuilt nodes (``wmask``
+2'b10), a dirty line is moved only into a free entry, and with none the insert
+is dropped without waiting. A moved line becomes outstanding, and a counter
+block or node gets its update walk. The held entry is the walk's own. When the
+walk reports its line done with rebuilt
 nodes to insert (``tree_cache_update_hold_i``), the entry is kept at its
 write's B instead of being freed, and ``cache_tree_held_o`` tells the slot.
 The walk sends this insert only once its entry is held, so the insert never
@@ -333,9 +335,9 @@ sits in the eviction buffer (from entering it until its B or its drop),
 whatever ``miss`` says. Every tree-client request carries its walk slot in
 ``tag[1:0]``, and the tree engine keeps the tags of its open requests unique
 with ``tag[5:2]``. A pinning probe carries the node's level (1 to 7) in
-``wdata[3:0]``. An insert writes whole rows, so its ``wmask`` tells the two
-kinds apart: 2'b11 from a verify walk and 2'b01 (``wmask[1]`` clear) from an
-update walk. A pinning probe that hits pins the way for that slot, and a
+``wdata[3:0]``. An insert writes whole rows, so its ``wmask`` tells the three
+kinds apart: 2'b11 from a verify walk, 2'b01 for the lowest rebuilt node of an
+update walk and 2'b10 for its other rebuilt nodes. A pinning probe that hits pins the way for that slot, and a
 slot holds at most one pin. A patch writes the masked row of the slot's
 pinned node through the pin's set and way, whatever line it names, sets the
 dirty bit and releases the pin, and answers ``miss`` only if the slot held no
@@ -640,8 +642,12 @@ Inserts
   also push a dirty victim out, into the walk's own eviction entry once that
   entry's write has its B (P3, see the metadata cache), which keeps the
   level-1 node of a write stream on chip after the first walk under it. Its
-  other rebuilt nodes follow the verify rule, so a walk pushes out at most
-  one victim and never needs an entry that another request holds. Before
+  other rebuilt nodes push a victim only into a free entry and are dropped
+  otherwise, so a walk never waits for an entry that another request holds.
+  With the verify rule for those nodes, the upper levels of a deep tree fell
+  out of the cache, every walk claimed the shared upper nodes, and
+  ``tree_wb_insert_before_b`` (seed 128, ``s = 34``) left writes waiting
+  over 20,000 cycles. Before
   inserts could push a victim, every walk of the stream found its set full of
   dirty MAC lines, dropped its level-1 node and rebuilt the whole path for the
   next counter block. Before the victim went into the walk's own entry, the

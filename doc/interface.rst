@@ -458,10 +458,11 @@ The engine follows these rules.
    even if the way it takes holds a dirty line. The insert then waits in the
    tree engine until the write of the walk's own line has its B, and the
    dirty victim moves into that line's eviction entry. The walk's other
-   inserts follow the rule of verify walks. So a walk pushes out at most one
-   dirty victim, and only into an entry that it already holds. A way is never
-   taken while it is pinned, so the insert is dropped if every way of its set
-   is pinned.
+   inserts may push a dirty victim out only into an eviction entry that is
+   free at that moment, and are dropped otherwise. So an insert never waits
+   for an entry that another request holds, and the only entry a walk waits
+   for is its own. A way is never taken while it is pinned, so an insert is
+   dropped if every way of its set is pinned.
 
 #. Write order. An eviction entry whose write is allowed (its walk has had
    its patch answered, or it holds a MAC line) never waits behind an entry

@@ -162,6 +162,7 @@ module bm_meta_cache
   logic [META_PIN_SLOTS-1:0] held_valid;
   logic [META_PIN_SLOTS-1:0][ENTRY_W-1:0] held_entry;
   logic held_release;
+  logic alloc_held;
   logic evict_freed;
   logic copy_done_valid;
   logic [ENTRY_W-1:0] copy_done_entry;
@@ -235,6 +236,7 @@ module bm_meta_cache
       .evict_match_i       (evict_match),
       .evict_match_queued_i(evict_match_queued),
       .evict_free_found_i  (evict_free_found),
+      .evict_free_index_i  (evict_free_index),
       .held_valid_i        (held_valid),
       .held_entry_i        (held_entry),
       .copy_done_valid_i   (copy_done_valid),
@@ -254,6 +256,7 @@ module bm_meta_cache
       .commit_unpin_o      (commit_unpin),
       .commit_evict_o      (commit_evict),
       .held_release_o      (held_release),
+      .alloc_held_o        (alloc_held),
       .op_node_o           (op_node),
       .op_prefetch_o       (op_prefetch),
       .update_valid_o      (update_valid),
@@ -524,7 +527,7 @@ module bm_meta_cache
       .tree_cache_slot_release_i     (tree_cache_slot_release_i),
       .held_valid_o                  (held_valid),
       .held_entry_o                  (held_entry),
-      .alloc_held_i                  (commit_evict),
+      .alloc_held_i                  (alloc_held),
       .alloc_slot_i                  (pin_slot),
       .held_release_i                (held_release),
       .held_release_slot_i           (pin_slot),

@@ -39,6 +39,7 @@ module bm_meta_decide
     input logic                                          evict_match_i,
     input logic                                          evict_match_queued_i,
     input logic                                          evict_free_found_i,
+    input logic        [       ENTRY_W-1:0]              evict_free_index_i,
     input logic        [META_PIN_SLOTS-1:0]              held_valid_i,
     input logic        [META_PIN_SLOTS-1:0][ENTRY_W-1:0] held_entry_i,
     input logic                                          copy_done_valid_i,
@@ -60,6 +61,7 @@ module bm_meta_decide
     output logic commit_unpin_o,
     output logic commit_evict_o,
     output logic held_release_o,
+    output logic alloc_held_o,
     output logic op_node_o,
     output logic op_prefetch_o,
 
@@ -126,6 +128,7 @@ module bm_meta_decide
   logic op_write;
   logic op_insert;
   logic op_update_insert;
+  logic op_held_insert;
   logic op_patch;
   logic op_pin_probe;
   logic op_unpin;
@@ -135,7 +138,10 @@ module bm_meta_decide
   assign op_write = (req_i.op == META_OP_WRITE);
   assign op_prefetch_o = (req_i.op == META_OP_PREFETCH);
   assign op_insert = (req_i.op == META_OP_INSERT);
-  assign op_update_insert = op_insert && !req_i.wmask[1];
+  // Inserts of verify walks carry wmask 2'b11, the lowest rebuilt node of an update walk 2'b01
+  // and its other rebuilt nodes 2'b10
+  assign op_update_insert = op_insert && (req_i.wmask != 2'b11);
+  assign op_held_insert = op_insert && (req_i.wmask == 2'b01);
   assign op_patch = (req_i.op == META_OP_PATCH);
   assign op_pin_probe = (req_i.op == META_OP_PIN_PROBE);
   assign op_unpin = (req_i.op == META_OP_UNPIN);
@@ -168,8 +174,8 @@ module bm_meta_decide
   // the victim's rows are copied out.
   assign node_hit = hit_i && (way_cls_i[hit_way_i] == META_CLASS_TREE);
   assign insert_new = !hit_i && !mshr_match_i && !evict_match_i;
-  assign insert_room = insert_new && (op_update_insert
-      ? victim_found_i && (!victim_dirty_i || held_valid_i[s1_slot]) : node_found_i);
+  assign insert_room = insert_new && (op_update_insert ? victim_found_i && (!victim_dirty_i
+      || (op_held_insert ? held_valid_i[s1_slot] : evict_free_found_i)) : node_found_i);
   assign insert_evict = op_update_insert && victim_dirty_i;
   assign insert_way = op_update_insert ? victim_way_i : node_way_i;
   assign insert_next = insert_open_q && (insert_line_q == query_line)
@@ -251,7 +257,8 @@ module bm_meta_decide
   assign commit_patch = commit && (action == ACT_PATCH);
   assign commit_unpin_o = commit && (action == ACT_UNPIN);
   // The held entry goes back to the pool once the insert's first word has its way
-  assign held_release_o = commit && op_update_insert && (req_i.word == '0);
+  assign held_release_o = commit && op_held_insert && (req_i.word == '0);
+  assign alloc_held_o = commit_evict_o && op_held_insert;
   assign pin_set_o = commit_hit && op_pin_probe;
   assign pin_release_o = (commit_patch || commit_unpin_o) && s1_pinned;
   assign insert_last = (req_i.word == BEAT_W'(BEATS_PER_LINE - 1));
@@ -346,7 +353,7 @@ module bm_meta_decide
       insert_way_q  <= insert_way;
     end
     if (commit_evict_o) begin
-      insert_entry_q <= held_entry_i[s1_slot];
+      insert_entry_q <= op_held_insert ? held_entry_i[s1_slot] : evict_free_index_i;
     end
     if (commit_insert || commit_append || commit_evict_o) begin
       insert_word_q <= commit_evict_o ? '0 : req_i.word + 1'b1;

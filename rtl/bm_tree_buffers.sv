@@ -54,6 +54,7 @@ module bm_tree_buffers
     input  logic                                             insert_ready_i,
     output logic                                             insert_active_o,
     output logic                                             insert_update_o,
+    output logic                                             insert_push_o,
     // Write responses
     output logic                                             b_valid_o,
     output node_index_t                                      b_index_o,
@@ -443,7 +444,8 @@ module bm_tree_buffers
   assign insert_word_o = out_beat_q;
   assign insert_data_o = out_data;
   assign insert_active_o = job_active_q && (job_q.kind == JOB_INSERT);
-  assign insert_update_o = job_q.push;
+  assign insert_update_o = job_q.replace;
+  assign insert_push_o = job_q.push;
 
   assign tree_mem_w_valid_o = out_valid_q && (job_q.kind == JOB_WRITE);
   assign tree_mem_w_o = '{data: out_data, last: out_last_q};

@@ -407,6 +407,7 @@ module bm_tree_engine
   logic insert_ready;
   logic insert_active;
   logic insert_update;
+  logic insert_push;
   logic insert_room;
 
   logic cache_req_valid_q;
@@ -448,7 +449,7 @@ module bm_tree_engine
         cls: META_CLASS_TREE,
         line_addr: insert_line,
         word: insert_word,
-        wmask: insert_update ? 2'b01 : 2'b11,
+        wmask: insert_push ? 2'b01 : insert_update ? 2'b10 : 2'b11,
         wdata: insert_data,
         tag: META_TAG_W'(insert_index[$bits(node_index_t)-1-:WALK_SLOT_W])
     };
@@ -604,6 +605,7 @@ module bm_tree_engine
       .insert_ready_i         (insert_ready),
       .insert_active_o        (insert_active),
       .insert_update_o        (insert_update),
+      .insert_push_o          (insert_push),
       .b_valid_o              (b_valid),
       .b_index_o              (b_index),
       .b_err_o                (b_err),
