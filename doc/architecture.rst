@@ -559,14 +559,14 @@ node rebuilds the path. Its rebuilt level-1 node is inserted, pushing a dirty
 MAC line out into the walk's own entry if need be, and the next seven counter
 blocks under it cost one patch each. The top-level test ``tree_write_stream``
 (seed 121, full-line writes over 2 MiB, 16 KiB cache, ``s = 26``, five
-levels, run with ``make test``) measures 136 node writes for 357
-counter-block write-backs, 0.38 a block against the limit of ``D - 1 = 4``,
+levels, run with ``make test``) measures 95 node writes for 359
+counter-block write-backs, 0.26 a block against the limit of ``D - 1 = 4``,
 with W beats at 30.3% of the port's peak. While any rebuilt level could push a
-victim into any free entry, it measured 96 node writes for 359 write-backs
-(0.27 a block). The rebuilt nodes above level 1 now follow the clean-way rule
-and are dropped more often, so their paths are rebuilt more often. When every
-rebuilt node was dropped in a set full of dirty lines, the same test counted
-1,280 node writes for 320 write-backs, 4.00 a block.
+victim into any free entry, and the lowest one was dropped when none was
+free, it measured 96 node writes for 359 write-backs (0.27 a block). With the
+upper levels kept to the clean-way rule it measured 136 for 357 (0.38 a
+block). When every rebuilt node was dropped in a set full of dirty lines, the
+same test counted 1,280 node writes for 320 write-backs, 4.00 a block.
 
 Walks run side by side in all four slots, verify and update alike. The rules
 that keep them apart are the following.
@@ -733,10 +733,10 @@ attempt counts are the ones that the progress checker
 =================================  ===================  ===================
 Test                               Figure               Before the change
 =================================  ===================  ===================
-``random_region`` (seed 51)        3.3% (489,018 cyc)   3.6% (446,570 cyc)
+``random_region`` (seed 51)        3.3% (486,918 cyc)   3.6% (446,570 cyc)
 ``r12`` (seed 23), hit p99         7 cycles (limit 6)   7 cycles
 ``latency`` (seed 24), p99         6 cycles             7 cycles
-``tree_write_stream`` (seed 121)   0.38 node writes a   0.27 node writes a
+``tree_write_stream`` (seed 121)   0.26 node writes a   0.27 node writes a
                                    block, W beats at    block, W beats at
                                    30.3% of the peak    30.3% of the peak
 =================================  ===================  ===================
