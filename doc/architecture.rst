@@ -724,7 +724,7 @@ With the age order, the reservation of the oldest request and the held entry
 for the victim, the same runs (``make test``) measure the following. The
 reservation and the wait for the walk's own B cost ``random_region`` about 9%
 of its throughput. In ``tree_walk_race`` (seed 49, 4 KiB cache) the longest
-wait of a request for its walk was 4,430 cycles, with 23 walks and 113 launch
+wait of a request for its walk was 3,459 cycles, with 25 walks and 76 launch
 attempts ahead of it, well inside the specified bounds (767 and 25,520). The
 cycle count comes from a probe bound in for that run only. The walk and
 attempt counts are the ones that the progress checker
