@@ -277,13 +277,19 @@ the stage, because a forward flag computed from the decision in the load
 cycle was the latest path of the cache.
 
 Synthesized alone with the synthesis script at the slow corner
-(``tools/synth.sh bm_meta_cache``), the cache has 50,787 cells, 12,519 of
-them registers, and 15 ps of setup slack at 2,780 ps. The latest path now runs
-from the decision stage's request register to the stage's client register.
-Synthesis trades any spare time for area, so the slack it reports stays close
-to zero whichever path is shortened. Against a 2,680 ps clock the same RTL
-meets timing with 20 ps to spare, and the tree engine (44,484 cells, 0 ps at
-2,780 ps) with 21 ps. Replays and installs do not read it, because
+(``tools/synth.sh bm_meta_cache``, which ``make synth-units`` runs), the
+cache has 50,969 cells, 12,563 of them registers, and 4 ps of setup slack at
+2,780 ps. The latest path runs from the decision stage's request register to
+the stage's client register. Synthesis trades any spare time for area, so the
+slack it reports stays close to zero whichever path is shortened. Before the
+age order and the held victim entry the cache had 50,787 cells and 15 ps, and
+against a 2,680 ps clock it met timing with 20 ps to spare, as did the tree
+engine (44,484 cells, 0 ps at 2,780 ps) with 21 ps. The tree engine now has
+48,422 cells, 9,798 of them registers (the launcher 7,400 and 1,330), and
+64 ps of slack at 2,780 ps, with its latest path from the configuration into
+the oldest request's path lines. These are unit runs. The path from the
+eviction buffer's offer to the launcher's take crosses the two units and is
+timed only by ``make synth``, which was not run for these figures. Replays and installs do not read it, because
 they act on the way their miss register already holds. Beside each tag the
 row holds the tree level of a node (4 bits), which the eviction of a dirty
 node needs for its update request. The flush has to clear every line in one
