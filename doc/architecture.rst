@@ -287,9 +287,10 @@ against a 2,680 ps clock it met timing with 20 ps to spare, as did the tree
 engine (44,484 cells, 0 ps at 2,780 ps) with 21 ps. The tree engine now has
 48,422 cells, 9,798 of them registers (the launcher 7,400 and 1,330), and
 64 ps of slack at 2,780 ps, with its latest path from the configuration into
-the oldest request's path lines. These are unit runs. The path from the
-eviction buffer's offer to the launcher's take crosses the two units and is
-timed only by ``make synth``, which was not run for these figures. Replays and installs do not read it, because
+the oldest request's path lines. The path from the eviction buffer's
+offer to the launcher's take crosses the two units. ``make synth`` times it
+with the whole block, which meets 2,780 ps with 4 ps to spare (336,033 cells),
+its latest path lying in the request tracker. Replays and installs do not read it, because
 they act on the way their miss register already holds. Beside each tag the
 row holds the tree level of a node (4 bits), which the eviction of a dirty
 node needs for its update request. The flush has to clear every line in one
