@@ -159,7 +159,9 @@ module bm_tree_engine
   tree_entry_t [WALK_SLOTS-1:0] entry_write_value;
   logic [WALK_SLOTS-1:0] release_slot;
 
-  assign tree_cache_walk_release_o = |release_slot;
+  logic oldest_retry;
+
+  assign tree_cache_walk_release_o = (|release_slot) || oldest_retry;
   logic [WALK_SLOTS-1:0] check_request;
   logic [WALK_SLOTS-1:0] check_grant;
   logic [WALK_SLOTS-1:0] in_check;
@@ -246,6 +248,7 @@ module bm_tree_engine
       .verify_prefer_mshr_o (tree_cache_verify_prefer_mshr_o),
       .update_prefer_o      (tree_cache_update_prefer_o),
       .attempt_o            (launch_attempt),
+      .oldest_retry_o       (oldest_retry),
       .slot_idle_i          (slot_idle),
       .slot_release_i       (release_slot),
       .start_valid_o        (slot_start),

@@ -42,6 +42,7 @@ module bm_tree_launch
     output logic        [      TREE_MSHR_W-1:0] verify_prefer_mshr_o,
     output logic        [NUM_EVICT_ENTRIES-1:0] update_prefer_o,
     output logic                                attempt_o,
+    output logic                                oldest_retry_o,
 
     // Slots
     input  logic        [WALK_SLOTS-1:0] slot_idle_i,
@@ -277,10 +278,27 @@ module bm_tree_launch
     end
   end
 
+  // A new oldest request is a retry event. Without it, an oldest that was handed back after its
+  // predecessor started or was taken back would wait for a release that may never come, and the
+  // others that the reservation handed back would sit out the slots it leaves free.
+  logic oldest_retry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_retry_q <= 1'b0;
+    end else if (flush_i) begin
+      oldest_retry_q <= 1'b0;
+    end else if (oldest_change || oldest_retry_q) begin
+      oldest_retry_q <= oldest_change && oldest_valid_q && oldest_found && !abort_i;
+    end
+  end
+
+  assign oldest_retry_o = oldest_retry_q;
+
   // The reservation ends in the first fail cycle
-  assign oldest_valid  = oldest_valid_q && !abort_i;
+  assign oldest_valid = oldest_valid_q && !abort_i;
   assign oldest_update = oldest_q[REQUESTER_W-1];
-  assign oldest_slot   = oldest_q[TREE_ENTRY_W-1:0];
+  assign oldest_slot = oldest_q[TREE_ENTRY_W-1:0];
 
   // Path of the oldest request. An eviction entry whose line lies on it inherits the age of the
   // oldest, so that the line the oldest waits for is never held back by its reservation. The
@@ -662,8 +680,8 @@ module bm_tree_launch
       if (state_q == LAUNCH_PAGE || evict_free_i) begin
         free_seen_q <= evict_free_i;
       end
-      if (state_q == LAUNCH_PAGE || (|slot_release_i)) begin
-        release_seen_q <= |slot_release_i;
+      if (state_q == LAUNCH_PAGE || (|slot_release_i) || oldest_retry_q) begin
+        release_seen_q <= (|slot_release_i) || oldest_retry_q;
       end
     end
   end

@@ -32,7 +32,8 @@ module bm_tree_progress_checker
   function automatic int unsigned attempt_bound(int unsigned depth);
     int unsigned walks;
     walks = walk_bound(depth);
-    return (walks + 1) + REQUESTERS * (2 * walks + WALK_SLOTS + NUM_EVICT_ENTRIES + 1);
+    return (walks + 1)
+        + REQUESTERS * (3 * walks + WALK_SLOTS + NUM_EVICT_ENTRIES + REQUESTERS + 1);
   endfunction
 
   int unsigned walk_limit;
