@@ -732,7 +732,7 @@ for the victim, the same runs (``make test``) measure the following. The
 reservation and the wait for the walk's own B cost ``random_region`` about 9%
 of its throughput. In ``tree_walk_race`` (seed 49, 4 KiB cache) the longest
 wait of a request for its walk was 3,459 cycles, with 25 walks and 76 launch
-attempts ahead of it, well inside the specified bounds (767 and 25,520). The
+attempts ahead of it, well inside the specified bounds (767 and 38,048). The
 cycle count comes from a probe bound in for that run only. The walk and
 attempt counts are the ones that the progress checker
 ``bm_tree_progress_checker`` keeps and asserts in every top-level test.

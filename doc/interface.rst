@@ -331,11 +331,10 @@ Verify walk
   lowest ancestor on chip, and checks each of them against its parent's
   entry, the lowest ancestor on chip giving the first trusted entry. Nodes
   whose parent entry is zero are not read (see above). A node that the walk
-  read and verified may be kept on chip, clean, if its set has an invalid
-  way or the way that the replacement order gives up next holds a clean
-  line. A dirty line is never evicted for it. So in a session whose cache has
-  room, a second counter block under the same level-1 node reads only the
-  counter block.
+  read and verified may be kept on chip, clean, by the insert rule of verify
+  walks (rule 5 under Progress of walks). A dirty line is never evicted for
+  it. So in a session whose cache has room, a second counter block under the
+  same level-1 node reads only the counter block.
 
 Update walk
   A dirty counter block or a dirty node that leaves the cache has its new
@@ -348,13 +347,10 @@ Update walk
   to memory and patches the new entry of the highest of them into the lowest
   ancestor on chip, which becomes dirty, or into the root. The line that left
   the cache is written back after its walk. Rebuilt nodes are kept on chip,
-  clean, once their writes have their responses and the patch is done. A
-  rebuilt node takes a free way, or else the way that the cache's victim
-  choice gives, unless it is pinned. A dirty line in that way leaves through
-  the eviction buffer if the buffer has a free entry, and otherwise the node
-  is dropped. So in a stream of writes the level-1 node stays on chip after
-  the first walk under it, and later counter blocks under it cost one patch
-  each.
+  clean, once their writes have their responses and the patch is done, by
+  the insert rules of update walks (rule 5 under Progress of walks). So in a
+  stream of writes the level-1 node stays on chip after the first walk under
+  it, and later counter blocks under it cost one patch each.
 
 A tree node is read by at most one walk at a time, and never while a write of
 that node is outstanding, so a walk always reads the newest version. Tampering
@@ -432,10 +428,13 @@ The engine follows these rules.
    and each of them releases the slot and claims that O may need.
 
 #. Inheritance. An update request whose line is an ancestor of O's line (a
-   node on O's path) inherits O's age and is not held back by rule 1. Without
-   this, O waits for an outstanding ancestor's B, that B waits for the
-   ancestor's update walk, and the walk waits for O. The rule holds up the
-   tree, so the ancestor's own outstanding ancestors start as well.
+   node on O's path) inherits O's age: rule 1 does not hold it back, and the
+   cache offers it ahead of every other request. It keeps its own place in
+   the age order, so it never becomes O by inheriting, and O's allowance of
+   rule 1 does not start again for it. Without this rule, O waits for an
+   outstanding ancestor's B, that B waits for the ancestor's update walk, and
+   the walk waits for O. The rule holds up the tree, so the ancestor's own
+   outstanding ancestors start as well.
 
 #. Pin of the oldest. The first probe of O's launch attempt pins the lowest
    ancestor on chip that it finds, for verify and update walks alike. An
@@ -446,8 +445,9 @@ The engine follows these rules.
    requests pin only at their second probe, and only for update walks.
 
 #. Retry. A request that is handed back is offered again after the next
-   retry event, which is a walk releasing its slot and claims, or the
-   eviction entry of a tree node being freed. An event that falls inside the
+   retry event, which is a walk releasing its slot and claims, the eviction
+   entry of a tree node being freed, or another request becoming O (because O
+   started or was withdrawn). An event that falls inside the
    request's own launch attempt counts, so the request is then offered again
    at once. A second probe that disagrees with the first also hands the
    request back.
@@ -461,8 +461,9 @@ The engine follows these rules.
    inserts may push a dirty victim out only into an eviction entry that is
    free at that moment, and are dropped otherwise. So an insert never waits
    for an entry that another request holds, and the only entry a walk waits
-   for is its own. A way is never taken while it is pinned, so an insert is
-   dropped if every way of its set is pinned.
+   for is its own. A way is never taken while it is pinned or held for a
+   miss register's fill, and an insert never waits for a way: one that finds
+   no way it may take is dropped at once.
 
 #. Write order. An eviction entry whose write is allowed (its walk has had
    its patch answered, or it holds a MAC line) never waits behind an entry
@@ -474,8 +475,10 @@ The engine follows these rules.
 
 #. Fail state. In the first fail cycle every waiting state, age and
    reservation is cleared. Dropping an eviction entry, or withdrawing its
-   write-back, ends an insert that waits on that entry, and the walk ends
-   without it. No insert is issued once the fail state has begun.
+   write-back before its AW has left, ends an insert that waits on that
+   entry, and the walk ends without it. A write whose AW has left sends its W
+   beats and ends at its B, in the fail state too. No insert is issued once
+   the fail state has begun.
 
 Bounds
 ^^^^^^
@@ -506,13 +509,14 @@ walks started while R waits are therefore at most
 
 A launch attempt that does not start a walk hands its request back, and a
 request is taken again only after a retry event. The retry events while R
-waits are at most ``S + W`` walk releases and ``E + W`` freed node entries.
-The launch attempts made while R waits, R's own included, are therefore at
-most
+waits are at most ``S + W`` walk releases, ``E + W`` freed node entries and
+``W + N`` changes of O (each one O starting, or one of the requests older
+than R being withdrawn). Each event offers at most ``N`` requests again. The
+launch attempts made while R waits, R's own included, are therefore at most
 
 .. code-block:: none
 
-   A = (W + 1) + N * (2W + S + E + 1)
+   A = (W + 1) + N * (3W + S + E + N + 1)
 
 The size of the metadata cache does not enter, so the 4 KiB build has the
 same bounds as the default build.
@@ -520,10 +524,10 @@ same bounds as the default build.
 =====  =====  =====  =======  ==================================
 ``D``  ``I``  ``W``  ``A``    Region size
 =====  =====  =====  =======  ==================================
-5      44     767    25,520   64 MiB to 128 MiB
-6      60     1,023  33,968   256 MiB to 1 GiB
-7      78     1,311  43,472   2 GiB to 8 GiB
-8      98     1,631  54,032   16 GiB
+5      44     767    38,048   64 MiB to 128 MiB
+6      60     1,023  50,592   256 MiB to 1 GiB
+7      78     1,311  64,704   2 GiB to 8 GiB
+8      98     1,631  80,384   16 GiB
 =====  =====  =====  =======  ==================================
 
 A walk in its slot does a bounded amount of work. For a walk whose line is at
@@ -559,9 +563,10 @@ at most ``D - 1`` reads and ``D - 1`` writes, and inserts the level-1 node
 chip and cost one patch each with no node read or write. The eight blocks
 then cost at most ``(D - 1) / 8`` node reads and as many node writes each,
 0.5 at ``D = 5`` and 0.875 at ``D = 8``. This holds while the level-1 node
-stays on chip between the walks. It leaves early only if every way of its set
-is pinned at its insert, or if it is evicted while clean before the next walk
-probes it.
+stays on chip between the walks. It can leave early if its insert finds no way
+it may take (rule 5), if it is evicted clean before the next walk probes it,
+or if a later walk's patch makes it dirty and it is then evicted, in which
+case its own update walk and the walks after it read and write the path again.
 
 Modes
 -----
