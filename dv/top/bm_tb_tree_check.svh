@@ -22,20 +22,23 @@ class bm_tb_tree_check;
     ) | 64'h8000_0000_0000_0000;
   endfunction
 
-  // Newest version of a metadata line: the copy on chip if there is one, else memory
+  // Newest version of a metadata line: the copy on chip if there is one, else the memory copy.
+  // A line off chip whose parent entry is zero reads as all zero, whatever memory holds, so a
+  // copy left in memory by an earlier session is not taken for this session's tree.
   function line_data_t newest(line_t line, output bit on_chip, output bit dirty);
     line_data_t data;
+    line_t parent;
+    bit parent_evict;
     dirty   = 0;
     on_chip = tree_view.get_line(line, dirty, data);
-    if (!on_chip) begin
-      dirty = 0;
-      data  = env.mem.peek(line);
-    end
-    return data;
+    if (on_chip) return data;
+    dirty = 0;
+    if (parent_entry(line, parent, parent_evict) == 0) return '0;
+    return env.mem.peek(line);
   endfunction
 
   // Entry that the newest version of the parent holds for a counter block or node, the root
-  // holding the entries of the top level
+  // holding the entries of the top level. The zero rule applies up the path.
   function bit [63:0] parent_entry(line_t line, output line_t parent, output bit parent_evict);
     longint unsigned node;
     int level = cfg.level_of(line, node);
@@ -65,13 +68,15 @@ class bm_tb_tree_check;
   // The memory copy of every counter block and node with a non-zero parent entry matches that
   // entry, and a clean copy on chip equals its memory copy. A line that has left the cache after
   // being written back in this session must have a non-zero entry, or its update was lost. No line
-  // may sit in the eviction buffer once the memory has been quiet.
+  // may sit in the eviction buffer once the memory has been quiet. Lines off chip under a zero
+  // entry whose memory copy is not zero are counted as left from before this session.
   function void check(string name);
     bit lines[line_t];
     int unsigned checked = 0;
     int unsigned wrong = 0;
     int unsigned chip = 0;
     int unsigned dirty_count = 0;
+    int unsigned stale = 0;
     longint unsigned node;
     string first_wrong = "";
     runs++;
@@ -101,6 +106,7 @@ class bm_tb_tree_check;
         problem = "clean copy on chip differs from the memory copy";
       else if (entry == 0) begin
         if (written && !on_chip) problem = "written back in this session, parent entry still zero";
+        if (!on_chip && env.mem.peek(line) != 0) stale++;
       end else if (!entry[63]) problem = "entry has bit 63 clear";
       else if (entry_of(line, env.mem.peek(line)) != entry)
         problem = "entry differs from the memory copy";
@@ -135,11 +141,12 @@ class bm_tb_tree_check;
     on_chip_seen += chip;
     dirty_seen += dirty_count;
     env.check(wrong == 0 && checked > 0, {name, ", tree consistent"}, $sformatf(
-              "%0d of %0d counter blocks and nodes wrong, %0d on chip, %0d of them dirty",
+              "%0d of %0d counter blocks and nodes wrong, %0d on chip, %0d of them dirty, %0d left from before this session",
               wrong,
               checked,
               chip,
-              dirty_count
+              dirty_count,
+              stale
               ));
   endfunction
 
