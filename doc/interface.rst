@@ -52,6 +52,37 @@ reset of the memory controller's AXI port. Otherwise it may be asserted only
 once both AXI ports have no transaction outstanding. The testbench follows
 the first rule for every reset it applies in mid-traffic.
 
+A reset in mid-traffic can cut off downstream writes after their AW or some
+of their W beats have been transferred. These include the write-backs of
+counter blocks, MAC lines and tree nodes, the node writes of update walks and
+protected data writes. The memory controller, reset with the block, may drop
+such a write, complete it, or write only the beats it had received, and it
+must have done so before it accepts its first transaction after the reset.
+The next protected session can therefore find, at any line of the region or
+the metadata area, the contents from before a cut-off write, the contents of
+that write, or a mix of the two by beats. None of these is a fault, and none
+of them is ever used.
+
+This is safe because the new session starts with every root entry zero and a
+key pair never used before (see Keys). Under a zero entry a counter block or
+node reads as never written, and so does everything below it. The block
+therefore reads a counter block or node from memory only after it has
+written the line in this session and put the line's entry into the parent,
+and it checks the line against that entry. The entry is made under the new
+MAC key, which no line written before the reset matches. A data line is
+read, and its tag compared, only under a counter that this session wrote, and
+the data is encrypted and tagged under the new keys. So nothing written
+before the reset is decrypted or accepted, however the cut-off writes landed,
+and every line written in the new session reads back as written. As an
+example, take a level-1 node whose write is cut off and lands whole. The new
+session finds the node's old version in memory, but the node's parent entry is
+zero until a walk of the new session rebuilds the node and writes it again.
+
+A cut-off write that landed after the new session had written the same line
+would overwrite it, and the first walk or tag check that read the line would
+report a fault. That is why the controller must finish or drop its writes
+before it accepts new ones.
+
 Ports
 -----
 
