@@ -470,10 +470,16 @@ completes, and so may a node write of an update walk that was already
 waiting in the memory port. At most 16 engine writes (eight eviction-buffer
 entries and eight node writes of update walks) therefore have an AW or W
 transfer on the downstream port after the first fail cycle, and none once
-STATUS.CHANGING has cleared. In the fail state writes to CTRL and to the
-configuration registers answer PSLVERR, EVENTS and IRQ_ENABLE stay writable,
-and key offers are never acknowledged. If ``fail_i`` is still high after a
-reset, the fail state is entered again.
+STATUS.CHANGING has cleared. From the first fail cycle no request in flight
+waits for a walk, a metadata fetch, a counter increment or an engine write.
+A request whose own downstream read or write has had its AR or AW sent is
+answered once that transaction has its response, and every other request in
+flight is answered without a memory access. So a write in flight gets its B
+at most 64 cycles after the later of the first fail cycle and the B of its
+own downstream write, counting only cycles in which BREADY is high. In the
+fail state writes to CTRL and to the configuration registers answer PSLVERR,
+EVENTS and IRQ_ENABLE stay writable, and key offers are never acknowledged.
+If ``fail_i`` is still high after a reset, the fail state is entered again.
 
 Keys. A load is offered by raising ``key_valid_i`` with both keys, which must
 stay stable until ``key_ack_o``. A load is acknowledged only in bypass mode.
