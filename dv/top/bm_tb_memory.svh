@@ -73,6 +73,17 @@ class bm_tb_memory;
   int unsigned b_groups_reversed;
   int unsigned b_reordered;
 
+  // With cut_off_landing set, every write that a reset cuts off lands whole, lands with the
+  // beats already received, or is dropped, drawn at random, as a memory controller reset with
+  // the block may do. The counts are those of the last reset, and node writes are those of tree
+  // nodes from any engine source.
+  bit cut_off_landing;
+  int unsigned cut_off_whole;
+  int unsigned cut_off_part;
+  int unsigned cut_off_dropped;
+  int unsigned cut_off_nodes;
+  int unsigned cut_off_nodes_landed;
+
   bm_tb_mem_read reads[$];
   bm_tb_mem_read r_cur;
   bm_tb_mem_write aw_q[$];
@@ -200,7 +211,36 @@ class bm_tb_memory;
     splice(target, source);
   endfunction
 
+  function void land_cut_off();
+    bm_tb_mem_write cut[$];
+    cut_off_whole = 0;
+    cut_off_part = 0;
+    cut_off_dropped = 0;
+    cut_off_nodes = 0;
+    cut_off_nodes_landed = 0;
+    foreach (aw_q[i]) cut.push_back(aw_q[i]);
+    foreach (b_q[i]) cut.push_back(b_q[i]);
+    foreach (cut[i]) begin
+      bm_tb_mem_write w = cut[i];
+      longint unsigned node;
+      int beats = w.data.size();
+      bit node_write = w.id[7] && cfg != null && cfg.level_of(line_of(w.addr), node) >= 1;
+      cut_off_nodes += node_write;
+      if (beats == 0 || w.resp != RESP_OKAY || $urandom_range(2) == 0) begin
+        cut_off_dropped++;
+        continue;
+      end
+      if (beats == int'(w.len) + 1 && beats > 1 && $urandom_range(1) == 0)
+        beats = $urandom_range(beats - 1, 1);
+      if (beats == int'(w.len) + 1) cut_off_whole++;
+      else cut_off_part++;
+      cut_off_nodes_landed += node_write;
+      apply_write(w, beats);
+    end
+  endfunction
+
   function void reset();
+    if (cut_off_landing) land_cut_off();
     reads.delete();
     aw_q.delete();
     b_q.delete();
@@ -408,15 +448,17 @@ class bm_tb_memory;
     b_cur = null;
   endfunction
 
-  function void apply_write(bm_tb_mem_write w);
+  // The first beats of a write, all of them unless told
+  function void apply_write(bm_tb_mem_write w, int beats = -1);
     bit touched[line_t];
-    for (int b = 0; b <= w.len; b++)
+    if (beats < 0) beats = int'(w.len) + 1;
+    for (int b = 0; b < beats; b++)
     touched[line_of(beat_addr(w.addr, w.size, w.len, w.burst, b))] = 1;
     foreach (touched[line]) begin
       history[line].push_back(peek(line));
       if (history[line].size() > 4) void'(history[line].pop_front());
     end
-    for (int b = 0; b <= w.len; b++) begin
+    for (int b = 0; b < beats; b++) begin
       bit [39:0] a = beat_addr(w.addr, w.size, w.len, w.burst, b);
       line_data_t d = peek(line_of(a));
       for (int k = 0; k < 16; k++) if (w.strb[b][k]) d[128*a[5:4]+8*k+:8] = w.data[b][8*k+:8];
