@@ -8,6 +8,11 @@ class bm_tb_tree_check;
   int unsigned lines_checked;
   int unsigned on_chip_seen;
   int unsigned dirty_seen;
+  int unsigned stale_seen;
+
+  // Counter blocks and nodes that a test adds to the candidates, such as the paths of an earlier
+  // session
+  bit extra[line_t];
 
   function new(bm_tb_env environment);
     env = environment;
@@ -55,7 +60,7 @@ class bm_tb_tree_check;
   endfunction
 
   // Counter blocks and nodes that this session can have changed: the paths of every page written
-  // since the enable, and every line the engine wrote back since then
+  // since the enable, and every line the engine wrote back since then, with the test's own lines
   function void candidates(ref bit lines[line_t]);
     longint unsigned node;
     lines.delete();
@@ -63,10 +68,11 @@ class bm_tb_tree_check;
     foreach (env.mem.writeback_cycle[line])
     if (env.mem.writeback_cycle[line] >= env.sb.session_start && cfg.level_of(line, node) >= 0)
       lines[line] = 1;
+    foreach (extra[line]) if (cfg.level_of(line, node) >= 0) lines[line] = 1;
   endfunction
 
   // The memory copy of every counter block and node with a non-zero parent entry matches that
-  // entry, and a clean copy on chip equals its memory copy. A line that has left the cache after
+  // entry, and a clean copy on chip equals its memory copy, which is all zero under a zero entry. A line that has left the cache after
   // being written back in this session must have a non-zero entry, or its update was lost. No line
   // may sit in the eviction buffer once the memory has been quiet. Lines off chip under a zero
   // entry whose memory copy is not zero are counted as left from before this session.
@@ -102,7 +108,7 @@ class bm_tb_tree_check;
           env.mem.writeback_cycle[line] >= env.sb.session_start;
       if (tree_view.in_evict(line) || parent_evict)
         problem = "line or parent in the eviction buffer at a quiet spell";
-      else if (on_chip && !dirty && data != env.mem.peek(line))
+      else if (on_chip && !dirty && data != (entry == 0 ? '0 : env.mem.peek(line)))
         problem = "clean copy on chip differs from the memory copy";
       else if (entry == 0) begin
         if (written && !on_chip) problem = "written back in this session, parent entry still zero";
@@ -140,6 +146,7 @@ class bm_tb_tree_check;
     lines_checked += checked;
     on_chip_seen += chip;
     dirty_seen += dirty_count;
+    stale_seen += stale;
     env.check(wrong == 0 && checked > 0, {name, ", tree consistent"}, $sformatf(
               "%0d of %0d counter blocks and nodes wrong, %0d on chip, %0d of them dirty, %0d left from before this session",
               wrong,
