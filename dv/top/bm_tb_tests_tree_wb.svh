@@ -195,9 +195,63 @@
     end
   endtask
 
+  // Progress limit of a test in cycles, from the bounds of the specification's Progress of walks
+  // (S = 4 slots, N = 16 requesters, E = 8 eviction entries), the memory's longest latency and the
+  // holds that the test puts on reads and writes. While a request waits outside the slots at most
+  // W walks start and A launch attempts are made, and then its own walk runs. We let every walk take a read round trip, a node-write round trip and its own
+  // write-back, all held, one walk after another, and give each walk and each launch attempt 64
+  // cycles for its probes, hashes and inserts, which the specification counts but does not time.
+  // The request's own data read and write come on top.
+  function int unsigned walk_progress_limit(int unsigned read_hold, int unsigned write_hold);
+    longint unsigned depth = cfg.depth();
+    longint unsigned slots = 4;
+    longint unsigned requesters = 16;
+    longint unsigned entries = 8;
+    longint unsigned inherited = (depth - 1) * (depth + 2 * slots - 2);
+    longint unsigned walks = requesters * (slots + inherited) - 1;
+    longint unsigned attempts = (walks + 1) + requesters * (2 * walks + slots + entries + 1);
+    longint unsigned round_trip = longint'(env.mem.latency_max) + 4;
+    longint unsigned walk_time = 3 * round_trip + read_hold + 2 * write_hold + 64;
+    longint unsigned limit = (walks + 1) * walk_time + attempts * 64 + 2 * round_trip;
+    $display("progress limit %0d cycles: W %0d, A %0d, %0d cycles a walk", limit, walks, attempts,
+             walk_time);
+    return limit > 64'hffff_ffff ? '1 : int'(limit);
+  endfunction
+
+  // Longest time from acceptance to response of the requests logged and answered so far
+  function longint longest_wait();
+    longint longest = 0;
+    foreach (env.sb.accepted_log[i]) begin
+      bm_tb_req q = env.sb.accepted_log[i];
+      if (q.done_cycle >= q.accept_cycle && q.done_cycle - q.accept_cycle > longest)
+        longest = q.done_cycle - q.accept_cycle;
+    end
+    return longest;
+  endfunction
+
+  // Engine writes of tree nodes outstanding, from any engine source
+  function int unsigned node_writes_out();
+    int unsigned count = 0;
+    longint unsigned node;
+    foreach (env.mem.meta_wr_out[line])
+    if (env.mem.meta_wr_out[line] > 0 && cfg.level_of(line, node) >= 1) count++;
+    return count;
+  endfunction
+
+  // Engine reads of tree nodes so far
+  function int unsigned node_reads_total();
+    int unsigned total = 0;
+    foreach (env.mem.level_reads[level]) if (level >= 1) total += env.mem.level_reads[level];
+    return total;
+  endfunction
+
   // Update walks keep eight or more node writes waiting for their Bs when fail_i rises. Engine
-  // writes with an AW or W transfer after the first fail cycle are counted against the limit.
+  // writes with an AW or W transfer after the first fail cycle are counted against the limit,
+  // and every upstream write in flight must have its B within the fail-state bound.
   task tree_wb_fail_mid_update();
+    localparam int unsigned NODE_HOLD = 6000;
+    localparam int unsigned ENGINE_HOLD = 300;
+    localparam int unsigned FAIL_ANSWER_LIMIT = 64;
     line_t lines[$];
     longint unsigned families[$];
     line_t plain_lines[$];
@@ -207,16 +261,27 @@
     int unsigned after;
     int unsigned moved = 0;
     int unsigned late_w = 0;
+    int unsigned in_flight = 0;
+    int unsigned late_b = 0;
+    int unsigned own_writes = 0;
+    longint slowest_b = 0;
+    longint answer_bound;
     bit sending = 1;
     longint raise_cycle;
+    string late_first = "";
     string name = "tree_wb_fail_mid_update";
+
+    // Any walk may wait on a level-1 node write, held for both holds, so every walk is given
+    // them: 11.7 million cycles at depth 5 and 24.8 million at depth 8
+    env.set_progress_limit(walk_progress_limit(0, NODE_HOLD + ENGINE_HOLD));
+    env.sb.keep_log = 1;
     for (int j = 0; j < 2; j++) plain_lines.push_back(pass_line(50 + j));
     env.protect();
     env.apb.write_ok(REG_IRQ_ENABLE, 32'h4);
     spread_families(lines, families, 24, 1);
     write_all(lines, 32);
-    foreach (families[f]) env.mem.line_write_extra[cfg.path_line(1, families[f])] = 6000;
-    env.mem.engine_write_extra = 300;
+    foreach (families[f]) env.mem.line_write_extra[cfg.path_line(1, families[f])] = NODE_HOLD;
+    env.mem.engine_write_extra = ENGINE_HOLD;
     env.sb.fail_possible = 1;
     fork
       begin
@@ -272,6 +337,39 @@
               ));
     env.check(late_w == 0, {name, ", no W after drain"}, $sformatf(
               "%0d engine W transfers after STATUS.CHANGING read 0", late_w));
+
+    // A write in flight waits only for its own downstream write, if it has one, whose W beats can
+    // queue behind those of every engine and data write ahead of it (32 writes of four beats),
+    // and then gets its B within the specification's 64 cycles. A write without one gets its B
+    // within 64 cycles of the first fail cycle. Held engine writes must not delay either.
+    answer_bound = longint'(env.mem.latency_max) + 32 * 4 + FAIL_ANSWER_LIMIT;
+    foreach (env.sb.accepted_log[i]) begin
+      bm_tb_req q = env.sb.accepted_log[i];
+      longint   answered;
+      longint   bound;
+      if (!q.write || q.accept_cycle > first_fail_cycle()) continue;
+      if (q.done_cycle >= q.accept_cycle && q.done_cycle < first_fail_cycle()) continue;
+      in_flight++;
+      own_writes += q.dn_b_seen;
+      bound = q.dn_b_seen ? answer_bound : longint'(FAIL_ANSWER_LIMIT);
+      answered = q.done_cycle >= q.accept_cycle ? q.done_cycle - first_fail_cycle() : -1;
+      if (answered > slowest_b) slowest_b = answered;
+      if (answered < 0 || answered > bound) begin
+        if (late_b++ == 0) late_first = $sformatf(", first %s B after %0d", q.describe(), answered);
+      end
+    end
+    env.check(in_flight > 0 && late_b == 0, {name, ", writes answered after fail"}, $sformatf(
+              "%0d of %0d writes in flight (%0d with a downstream write) late or unanswered, slowest B %0d cycles after the first fail cycle, bound %0d or %0d%s",
+              late_b,
+              in_flight,
+              own_writes,
+              slowest_b,
+              FAIL_ANSWER_LIMIT,
+              answer_bound,
+              late_first
+              ));
+    $display("%s: longest response %0d cycles against a progress limit of %0d", name,
+             longest_wait(), env.watchdog_limit);
     for (int j = 0; j < 4; j++) region_lines.push_back(lines[j]);
     check_fail_service(name, region_lines, plain_lines);
     env.keys.vif.fail = 0;
@@ -279,51 +377,125 @@
     env.sb.fail_possible = 0;
   endtask
 
-  // Reset with the master and the memory while update walks write nodes, an access in the first
-  // cycle after it, then a new session under fresh keys in which the region reads as zero
+  // Reset with the master and the memory while writes of tree nodes are held, in every round,
+  // then an access in the first cycle after it. The writes that the reset cuts off land whole, in
+  // part or not at all. The new session runs under a key pair never used before. It reads the
+  // lines of half of the families as never written and merges partial writes into some of them,
+  // writes the other half again, pushes its metadata out and reads everything back, so that its
+  // walks read the nodes it wrote over whatever the cut-off writes left in memory.
   task tree_wb_reset_mid_update();
+    localparam int unsigned NODE_HOLD = 1500;
+    localparam int unsigned RESET_WAIT = 100_000;
     line_t lines[$];
+    line_t fresh[$];
+    line_t old_only[$];
     longint unsigned families[$];
     line_t plain_lines[$];
+    bit [255:0] pairs[$];
+    bm_tb_tree_check tree;
+    longint unsigned thrash = cfg.pages() - cfg.pages() / cfg.level_nodes(int'(cfg.depth()) - 1);
+
+    // Any walk may wait on a held node write, so every walk is given the hold: 4.3 million
+    // cycles at depth 5 and 9.2 million at depth 8
+    env.set_progress_limit(walk_progress_limit(0, NODE_HOLD));
+    env.sb.keep_log = 1;
     for (int j = 0; j < 2; j++) plain_lines.push_back(pass_line(70 + j));
     spread_families(lines, families, 16, 1);
+    foreach (lines[i])
+      if ((i / 8) % 2 == 0) fresh.push_back(lines[i]);
+      else old_only.push_back(lines[i]);
     for (int round = 0; round < 2; round++) begin
+      string name = $sformatf("tree_wb_reset_mid_update round %0d", round);
       int unsigned waited = 0;
-      int unsigned tree_at_reset;
+      int unsigned extra = 0;
+      int unsigned held;
+      int unsigned node_reads;
+      int unsigned stale;
+      bit [255:0] pair;
+      bit reused = 0;
       env.protect();
+      pairs.push_back({env.keys.enc, env.keys.mac});
       write_all(lines, 32);
-      foreach (families[f]) env.mem.line_write_extra[cfg.path_line(1, families[f])] = 1500;
+
+      // This session's counter blocks and nodes reach memory, then are dirtied again
+      push_out(thrash + 64'(round * 2000 + 1000));
+      for (int level = 1; level < int'(cfg.depth()); level++)
+      foreach (families[f]) env.mem.line_write_extra[cfg.path_line(level, families[f])] = NODE_HOLD;
       random_traffic(200, lines, 85, 32, 0);
-      pressure(cfg.pages() / 48 + 64'(round * 500), 300);
-      while (env.mem.tree_writes_out < 4 && waited < 20_000 && env.sb.outstanding() > 0) begin
+
+      // Dirty counter blocks pushed out until two node writes are held
+      while (node_writes_out() < 2 && waited < RESET_WAIT) begin
+        if (env.master.pending() < 8) begin
+          pressure(cfg.pages() / 48 + 64'(round * 50_000 + extra), 16);
+          extra += 16;
+        end
         env.wait_cycles(1);
         waited++;
       end
-      tree_at_reset = env.mem.tree_writes_out;
-      $display(
-          "tree_wb_reset_mid_update round %0d: %0d tree writes and %0d requests outstanding at reset, cycle %0d, time %0t",
-          round, tree_at_reset, env.sb.outstanding(), env.cycle, $time);
-      env.check(tree_at_reset >= 1, "node writes outstanding at reset", $sformatf(
-                "%0d after %0d cycles", tree_at_reset, waited));
+      held = node_writes_out();
+      $display("%s: %0d node writes and %0d requests outstanding at reset, cycle %0d", name, held,
+               env.sb.outstanding(), env.cycle);
+      env.mem.cut_off_landing = 1;
       env.apply_reset($urandom_range(8, 1));
+      env.mem.cut_off_landing = 0;
       env.mem.line_write_extra.delete();
+      $display(
+          "%s: the reset cut off %0d node writes, %0d of them landed, and of all writes %0d landed whole, %0d in part, %0d not",
+          name, env.mem.cut_off_nodes, env.mem.cut_off_nodes_landed, env.mem.cut_off_whole,
+          env.mem.cut_off_part, env.mem.cut_off_dropped);
+      env.check(
+          env.mem.cut_off_nodes > 0, {name, ", node writes cut off by the reset"}, $sformatf(
+          "%0d node writes outstanding at the reset after %0d cycles", env.mem.cut_off_nodes, waited
+          ));
 
       // An access in the first cycle after reset
       env.master.send(read_line(plain_lines[0], 1));
       env.master.send(write_line(plain_lines[1], 2));
       env.wait_idle();
-      check_no_fault("tree_wb_reset_mid_update after reset");
+      check_no_fault({name, ", after reset"});
 
-      // New session reads zeros
+      // New session
       env.protect();
-      lines.shuffle();
-      read_all(lines);
-      check_no_fault("tree_wb_reset_mid_update new session");
-      env.disable_protection();
+      pair = {env.keys.enc, env.keys.mac};
+      foreach (pairs[k]) reused |= pairs[k] == pair;
+      env.check(!reused, {name, ", key pair never used before"}, $sformatf(
+                "%0d pairs loaded before", pairs.size()));
+      pairs.push_back(pair);
+      read_all(old_only);
+
+      // Partial writes to a quarter of them merge into zeros
+      foreach (old_only[i]) if (i % 4 == 0) send(shaped(1, old_only[i], 70));
+      env.wait_idle();
+      write_all(fresh, 32);
+      read_all(fresh);
+      push_out(thrash + 64'(round * 2000));
+      node_reads = node_reads_total();
+      fresh.shuffle();
+      read_all(fresh);
+      old_only.shuffle();
+      read_all(old_only);
+      node_reads = node_reads_total() - node_reads;
+      env.check(node_reads > 0, {name, ", nodes of the new session read back"}, $sformatf(
+                "%0d node reads", node_reads));
+
+      // The paths of the other half of the families join the check, which must find copies from
+      // the earlier session in memory and take none of them
+      tree  = consistency();
+      stale = tree.stale_seen;
+      tree.extra.delete();
+      foreach (old_only[i])
+      for (int level = 0; level < int'(cfg.depth()); level++)
+      tree.extra[cfg.path_line(level, cfg.page_of(old_only[i]))] = 1;
+      quiet_check({name, ", new session"});
+      stale = tree.stale_seen - stale;
+      env.check(stale > 0, {name, ", copies from before the reset in memory"}, $sformatf(
+                "%0d counter blocks and nodes", stale));
+      check_no_fault({name, ", new session"});
+      if (round == 0) env.disable_protection();
     end
-    env.protect();
-    write_all(lines, 32);
-    read_all(lines);
+    $display(
+        "tree_wb_reset_mid_update: longest response %0d cycles against a progress limit of %0d",
+        longest_wait(), env.watchdog_limit);
   endtask
 
   // Protocol-model counterexamples. P is the level-1 node over pages 0 and 1 and P2 the node
