@@ -557,3 +557,72 @@ their fixes are already in the text. W5 to W8 are open.
        limit from it, counting every engine source that can still start a
        write after the first fail cycle.
      - ``tree_wb_fail_mid_update``
+
+Resets and the fail state with node writes held
+-----------------------------------------------
+
+The failing runs of ``tree_wb_reset_mid_update`` and
+``tree_wb_fail_mid_update`` were traced from the memory model's traffic and
+the consistency check's bookkeeping, without the RTL, to decide whether the
+design or the testbench was at fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The reset run, seed 140 (16 GiB region), resets twice with node writes outstanding
+       and ends in a third session, whose consistency check finds 26 of 226
+       counter blocks and nodes wrong. Every line it prints is a dirty
+       counter block of the last session. Its level-7 ancestor is dirty on
+       chip with a zero entry for the level-6 node, so levels 6 to 1 read as
+       never written, but their memory copies were last written in cycles
+       179,848 to 252,268, in the session that the reset at cycle 279,624 cut
+       off. The check took those copies as the newest parents and compared
+       them with tags under the new MAC key. The run recorded no fault and
+       no error response.
+     - none in the design
+     - The check reads a counter block or node under a zero entry as all
+       zero, all the way up the path, and compares a clean copy on chip
+       under a zero entry with zeros. The same run then finds 0 of 226
+       wrong and ignores 18 copies from the earlier session. The
+       specification now says what a session after a reset with writes in
+       flight can find in memory and why a zero root with a new key pair
+       makes it safe.
+     - ``tree_wb_reset_mid_update``, which needs copies from before the
+       reset in memory and checks that none is taken (seed 139 finds 31
+       and 34 in its two rounds, seed 140 finds 2 and 8)
+   * - S2
+     - The reset run, seed 139 (64 MiB, 4 KiB cache), waits for four
+       tree-engine writes at once, but its traffic drained after 7,063
+       cycles with none outstanding, so the reset came with no node write
+       in flight and the run did not test what it claimed.
+     - low
+     - The writes of every node on the families' paths are held 1,500
+       cycles, and dirty counter blocks are pushed out until two node
+       writes of any engine source are outstanding. The memory model counts
+       at the reset itself the node writes it cuts off, and lets each
+       cut-off write land whole, in part or not at all. Every round needs at
+       least one, and seed 139 now cuts off 6 and 7.
+     - ``tree_wb_reset_mid_update``
+   * - S3
+     - The fail-state run, seed 135, holds level-1 node writes 6,000
+       cycles and every engine write 300 more. Upstream writes waited over 20,000 cycles for their B
+       from cycle 71,624 to 89,945, all before the first fail cycle at
+       103,135, while node writes were held. The walk bounds of the
+       specification allow far longer waits under those holds, so the fixed
+       limit of 20,000 cycles was wrong for this test. The drain, the write
+       limit, the responses and the region SLVERR after the fail passed.
+     - low
+     - The limit follows from the walk bounds and the test's holds (11.7
+       million cycles at depth 5), and the longest response in seed 135 is
+       30,082 cycles. The specification now bounds the answer to a write in
+       flight at the fail, and the test checks it. In seeds 135 and 136 the
+       16 writes in flight got their B at most 19 cycles after the first
+       fail cycle.
+     - ``tree_wb_fail_mid_update``
