@@ -203,7 +203,7 @@
   // cycles for its probes, hashes and inserts, which the specification counts but does not time.
   // The request's own data read and write come on top.
   function int unsigned walk_progress_limit(int unsigned read_hold, int unsigned write_hold);
-    longint unsigned depth = cfg.depth();
+    longint unsigned depth = 64'(cfg.depth());
     longint unsigned slots = 4;
     longint unsigned requesters = 16;
     longint unsigned entries = 8;
@@ -211,7 +211,7 @@
     longint unsigned walks = requesters * (slots + inherited) - 1;
     longint unsigned attempts = (walks + 1) + requesters * (2 * walks + slots + entries + 1);
     longint unsigned round_trip = longint'(env.mem.latency_max) + 4;
-    longint unsigned walk_time = 3 * round_trip + read_hold + 2 * write_hold + 64;
+    longint unsigned walk_time = 3 * round_trip + 64'(read_hold) + 2 * 64'(write_hold) + 64;
     longint unsigned limit = (walks + 1) * walk_time + attempts * 64 + 2 * round_trip;
     $display("progress limit %0d cycles: W %0d, A %0d, %0d cycles a walk", limit, walks, attempts,
              walk_time);
@@ -342,7 +342,7 @@
     // queue behind those of every engine and data write ahead of it (32 writes of four beats),
     // and then gets its B within the specification's 64 cycles. A write without one gets its B
     // within 64 cycles of the first fail cycle. Held engine writes must not delay either.
-    answer_bound = longint'(env.mem.latency_max) + 32 * 4 + FAIL_ANSWER_LIMIT;
+    answer_bound = longint'(env.mem.latency_max) + 32 * 4 + longint'(FAIL_ANSWER_LIMIT);
     foreach (env.sb.accepted_log[i]) begin
       bm_tb_req q = env.sb.accepted_log[i];
       longint   answered;
