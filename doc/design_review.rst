@@ -596,7 +596,7 @@ design or the testbench was at fault.
        makes it safe.
      - ``tree_wb_reset_mid_update``, which needs copies from before the
        reset in memory and checks that none is taken (seed 139 finds 31
-       and 34 in its two rounds, seed 140 finds 2 and 8)
+       and 36 in its two rounds, seed 140 finds 1 and 8)
    * - S2
      - The reset run, seed 139 (64 MiB, 4 KiB cache), waits for four
        tree-engine writes at once, but its traffic drained after 7,063
@@ -608,7 +608,7 @@ design or the testbench was at fault.
        writes of any engine source are outstanding. The memory model counts
        at the reset itself the node writes it cuts off, and lets each
        cut-off write land whole, in part or not at all. Every round needs at
-       least one, and seed 139 now cuts off 6 and 7.
+       least one, and seed 139 now cuts off 6 in each round.
      - ``tree_wb_reset_mid_update``
    * - S3
      - The fail-state run, seed 135, holds level-1 node writes 6,000
@@ -621,8 +621,9 @@ design or the testbench was at fault.
      - low
      - The limit follows from the walk bounds and the test's holds (11.7
        million cycles at depth 5), and the longest response in seed 135 is
-       30,082 cycles. The specification now bounds the answer to a write in
+       38,226 cycles. The specification now bounds the answer to a write in
        flight at the fail, and the test checks it. In seeds 135 and 136 the
-       16 writes in flight got their B at most 19 cycles after the first
-       fail cycle.
+       16 writes in flight got their B at most 107 and 19 cycles after the
+       first fail cycle, the slowest of them after its own downstream
+       write.
      - ``tree_wb_fail_mid_update``
