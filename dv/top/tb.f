@@ -3,6 +3,7 @@
 +define+BM_TB_TREE_VIEWS
 dv/common/bm_crypto_pkg.sv
 dv/top/bm_tb_limit_pkg.sv
+dv/top/bm_tb_pin_pkg.sv
 dv/top/bm_tb_clock_if.sv
 dv/top/bm_tb_axi_if.sv
 dv/top/bm_tb_apb_if.sv
@@ -43,6 +44,8 @@ dv/checkers/bm_mac_share_checker.sv
 dv/checkers/bm_mac_share_bind.sv
 dv/checkers/bm_tree_engine_checker.sv
 dv/checkers/bm_tree_engine_bind.sv
+dv/checkers/bm_tree_pin_checker.sv
+dv/checkers/bm_tree_pin_bind.sv
 dv/checkers/bm_reenc_seq_checker.sv
 dv/checkers/bm_reenc_seq_bind.sv
 dv/checkers/bm_reenc_seq_pick_checker.sv

@@ -1,0 +1,16 @@
+// Counts of the tree pin checker, read by the top-level tests
+package bm_tb_pin_pkg;
+  // Pinning probes that missed a node which the same walk slot's probe hit within 256 cycles
+  int unsigned pin_misses[logic [33:0]];
+
+  // Cache fills and node inserts into the set of a pinned node while the pin was held
+  int unsigned pinned_set_fills[logic [33:0]];
+
+  // Cycles in which a node was pinned
+  int unsigned pinned_cycles[logic [33:0]];
+
+  function automatic int unsigned count(const ref int unsigned counts[logic [33:0]],
+                                        input logic [33:0] line);
+    return counts.exists(line) ? counts[line] : 0;
+  endfunction
+endpackage
