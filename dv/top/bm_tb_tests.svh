@@ -1403,10 +1403,12 @@ class bm_tb_tests;
 
   // Tamper with each level of the path of the last page, top level first, and repair it after
   // each read. A failed walk keeps none of the nodes it could not verify, so the next read walks
-  // up to the level under test again. The flushes push the path out of the cache before the
-  // first read, which we can only take for granted, so each read is judged by whether the walk
-  // fetched the changed node. A fetched node must fail its check, and a node left on chip must
-  // not change the result, although the test has then missed its aim.
+  // up to the level under test again. Which nodes stay on chip depends on the cache size and the
+  // traffic, so before each tamper we look at the cache view and push out the counter block and
+  // every node up to the level under test that is still on chip, and only then change the memory
+  // copy. Each read is still judged by whether the walk fetched the changed node. A fetched node
+  // must fail its check, and a node left on chip must not change the result, although the test
+  // has then missed its aim.
   task tree_tamper();
     longint unsigned target = cfg.pages() - 1;
     line_t first = cfg.page_line(target, 0);
@@ -1415,6 +1417,7 @@ class bm_tb_tests;
     bit fetched;
     bit found;
     bit [1:0] resp;
+    longint unsigned others = cfg.pages() - cfg.pages() / cfg.level_nodes(int'(cfg.depth()) - 1);
     env.protect();
 
     // Two versions of the path in memory, with written neighbours to splice from
@@ -1435,9 +1438,42 @@ class bm_tb_tests;
     for (int level = cfg.depth() - 1; level >= 0; level--)
       for (int variant = 0; variant < (level <= 1 ? 3 : 2); variant++) begin
         line_t node = cfg.path_line(level, target);
-        line_data_t saved = env.mem.peek(node);
+        line_data_t saved;
         string how = "flipped";
         longint start;
+        int unsigned pushes = 0;
+        bit on_path;
+
+        // Path below the node off chip
+        do begin
+          on_path = 0;
+          for (int k = 0; k <= level && tree_view != null; k++) begin
+            line_t line = cfg.path_line(k, target);
+            longint unsigned residue = 64'(line - cfg.path_line(0, 0)) % 256;
+            bit dirty;
+            line_data_t data;
+            if (!tree_view.get_line(line, dirty, data) && !tree_view.in_evict(line)) continue;
+            on_path = 1;
+
+            // Counter blocks of other root subtrees on the line's low eight address bits land in
+            // its set at every cache size
+            for (int i = 0; i < 12; i++) begin
+              longint unsigned page = (residue + 256 * 64'(12 * pushes + 5 * k + i)) % others;
+              send(write_line(cfg.page_line(page, (i * 13 + k) % 64), any_id()));
+            end
+          end
+          if (on_path) begin
+            pushes++;
+            env.wait_idle();
+            env.wait_engine_quiet();
+          end
+        end while (on_path && pushes < 8);
+        if (pushes > 0) begin
+          string after = on_path ? "still on chip" : "now off chip";
+          $display("tree_tamper: level %0d path pushed out %0d times, %s", level, pushes, after);
+        end
+
+        saved = env.mem.peek(node);
         case (variant)
           0: begin
             how = "replayed";
