@@ -1,7 +1,7 @@
 // Pins of tree nodes, watched on the tree engine's port of the metadata cache. A pinning probe
-// that misses a node which the same walk slot's probe hit shortly before means that the node was
-// dropped between a launch's two probes. We count those, and the fills and inserts that reach a
-// pinned node's set, for the tests that aim at these cases, and assert that a pinned node stays.
+// that misses a node which a probe hit shortly before means that the node was dropped between a
+// launch's two probes. We count those, and the fills and inserts that reach a pinned node's set,
+// for the tests that aim at these cases, and assert that a pinned node stays.
 module bm_tree_pin_checker
   import bm_pkg::*;
 #(
@@ -29,17 +29,16 @@ module bm_tree_pin_checker
   logic       [SLOTS-1:0] pin_valid_q;
   line_addr_t             pin_line_q  [SLOTS];
 
-  // Last probe hit of each slot, and its age in cycles
+  // Cycle of the last probe hit of each node
   localparam int unsigned RECENT = 256;
-  logic       [SLOTS-1:0] hit_valid_q;
-  line_addr_t             hit_line_q    [SLOTS];
-  logic       [      8:0] hit_age_q     [SLOTS];
+  longint           cycle;
+  longint           last_hit      [line_addr_t];
 
-  meta_op_e               answer_op;
-  line_addr_t             answer_line;
-  logic       [      1:0] answer_slot;
-  logic                   answer_probe;
-  logic                   answer_on_pin;
+  meta_op_e         answer_op;
+  line_addr_t       answer_line;
+  logic       [1:0] answer_slot;
+  logic             answer_probe;
+  logic             answer_on_pin;
 
   assign answer_op    = open_op_q[tree_rsp.tag];
   assign answer_line  = open_line_q[tree_rsp.tag];
@@ -76,28 +75,22 @@ module bm_tree_pin_checker
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hit_valid_q <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (hit_age_q[s] == 9'(RECENT)) hit_valid_q[s] <= 1'b0;
-        else hit_age_q[s] <= hit_age_q[s] + 1'b1;
-      end
-      if (tree_rsp_valid && answer_probe && !tree_rsp.miss) begin
-        hit_valid_q[answer_slot] <= 1'b1;
-        hit_line_q[answer_slot]  <= answer_line;
-        hit_age_q[answer_slot]   <= '0;
-      end
-    end
-  end
-
   // Counts for the tests
   always @(posedge clk_i) begin
+    bit recent_hit;
+    cycle++;
+    recent_hit = tree_rsp_valid && last_hit.exists(answer_line) &&
+        cycle - last_hit[answer_line] <= RECENT;
+    if (tree_rsp_valid && answer_probe && !tree_rsp.miss) last_hit[answer_line] = cycle;
     if (rst_ni && !ctrl_fail_i) begin
-      if (tree_rsp_valid && answer_op == META_OP_PIN_PROBE && tree_rsp.miss
-          && hit_valid_q[answer_slot] && hit_line_q[answer_slot] == answer_line)
+      if (tree_rsp_valid && answer_op == META_OP_PIN_PROBE) begin
+        bm_tb_pin_pkg::pin_probes++;
+        if (tree_rsp.miss) bm_tb_pin_pkg::pin_probe_misses++;
+      end
+      if (tree_rsp_valid && answer_op == META_OP_PIN_PROBE && tree_rsp.miss && recent_hit) begin
+        bm_tb_pin_pkg::pin_drops++;
         bm_tb_pin_pkg::pin_misses[answer_line]++;
+      end
       for (int s = 0; s < SLOTS; s++) begin
         if (!pin_valid_q[s]) continue;
         bm_tb_pin_pkg::pinned_cycles[pin_line_q[s]]++;

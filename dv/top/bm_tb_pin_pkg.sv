@@ -1,10 +1,15 @@
 // Counts of the tree pin checker, read by the top-level tests
 package bm_tb_pin_pkg;
-  // Pinning probes that missed a node which the same walk slot's probe hit within 256 cycles
+  // Pinning probes that missed a node which a probe hit within 256 cycles, in all and by node
+  int unsigned pin_drops;
   int unsigned pin_misses[logic [33:0]];
 
   // Cache fills and node inserts into the set of a pinned node while the pin was held
   int unsigned pinned_set_fills[logic [33:0]];
+
+  // Pinning probes answered, and those that missed for any reason
+  int unsigned pin_probes;
+  int unsigned pin_probe_misses;
 
   // Cycles in which a node was pinned
   int unsigned pinned_cycles[logic [33:0]];
