@@ -326,9 +326,10 @@
     read_all(lines);
   endtask
 
-  // Protocol-model counterexamples. P is the level-1 node over pages 0 and 1 and P2 the node
+  // Protocol-model counterexamples. P is the level-1 node over pages 0 to 7 and P2 the node
   // above it. The cache is small and the memory holds chosen reads and writes long, so that the
-  // sequences of the model can happen. Each test prints how often its sequence was seen.
+  // sequences of the model can happen. Each test checks that its sequence took place and that
+  // the rule against it held.
 
   function bit on_chip(line_t line, output bit dirty);
     line_data_t data;
@@ -342,7 +343,7 @@
     return 0;
   endfunction
 
-  // A line valid on chip and in the eviction buffer at once, sampled every cycle stop_cycle stop
+  // A line valid on chip and in the eviction buffer at once, sampled every cycle until stop
   int unsigned two_owners;
   int unsigned sequence_seen;
 
@@ -357,8 +358,81 @@
     end
   endtask
 
-  // Full writes to pages 0 and 1 with P and P2 off chip and their reads held, so that the fill
-  // of page 0 waits on them, while the counter block of page 1 is pushed out by MAC fills
+  // Progress limit of a model test, from the bounds in the specification's "Progress of walks".
+  // While a request waits, at most W walks start ahead of it and at most A launch attempts are
+  // made, for four slots, 16 requesters and 8 eviction entries. We give each attempt 64 cycles
+  // (two cache round trips, measured at 33 cycles for a whole launch in the architecture notes)
+  // and each walk, taken one after another, its three memory round trips at the memory model's
+  // longest latency of 140 cycles plus the holds the test sets on a node read and on two writes,
+  // and 200 cycles for its hashes and cache operations (update walks were measured at up to 464
+  // cycles with 110-cycle memory). The request's own walk is one more.
+  function int unsigned model_progress_limit(int unsigned read_hold, int unsigned write_hold);
+    int unsigned slots = 4;
+    int unsigned requesters = 16;
+    int unsigned entries = 8;
+    int unsigned levels = cfg.depth();
+    int unsigned inherited = (levels - 1) * (levels + 2 * slots - 2);
+    int unsigned walks = requesters * (slots + inherited) - 1;
+    int unsigned attempts = walks + 1 + requesters * (2 * walks + slots + entries + 1);
+    int unsigned walk_cycles = 3 * 140 + read_hold + 2 * write_hold + 200;
+    return attempts * 64 + (walks + 1) * walk_cycles;
+  endfunction
+
+  // The low four address bits of a metadata line give its set at 4 KiB and the low six at 16 KiB
+  function bit model_same_set(line_t a, line_t b);
+    return a[3:0] == b[3:0];
+  endfunction
+
+  function bit model_near(line_t line, line_t keep[$]);
+    foreach (keep[i]) if (model_same_set(line, keep[i])) return 1;
+    return 0;
+  endfunction
+
+  int unsigned model_push_next;
+
+  // Full writes to count pages outside the first root subtree whose counter blocks share the low
+  // six address bits of target, so they land in its set up to 16 KiB. Pages with a level-1 or
+  // level-2 node in the set of a line of keep are skipped, and each data line is chosen so that
+  // its MAC line misses those sets too.
+  task model_push(line_t target, line_t keep[$], int count);
+    longint unsigned first = cfg.pages() / cfg.level_nodes(int'(cfg.depth()) - 1);
+    longint unsigned span = (cfg.pages() - first) / 64;
+    longint unsigned residue = 64'(target - cfg.path_line(0, 0)) % 64;
+    int sent = 0;
+    for (int tries = 0; sent < count && tries < 64 * count; tries++) begin
+      longint unsigned page = first + residue + 64 * (64'(model_push_next++) % span);
+      int unsigned j = (model_push_next * 13) % 64;
+      if (model_near(cfg.path_line(1, page), keep) || model_near(cfg.path_line(2, page), keep))
+        continue;
+      for (int step = 0; step < 8 && model_near(cfg.mac_line(cfg.page_line(page, j)), keep); step++)
+        j = (j + 8) % 64;
+      send(write_line(cfg.page_line(page, j), any_id()), 32);
+      sent++;
+    end
+  endtask
+
+  function int unsigned writes_since(line_t line, longint first);
+    int unsigned count = 0;
+    foreach (env.mem.engine_writes[i])
+    if (line_of(env.mem.engine_writes[i].addr) == line && env.mem.engine_writes[i].accepted >= first)
+      count++;
+    return count;
+  endfunction
+
+  // Engine reads of a line outstanding now
+  function int unsigned reads_out(line_t line);
+    int unsigned count = 0;
+    foreach (env.mem.reads[i]) if (line_of(env.mem.reads[i].addr) == line) count++;
+    return count;
+  endfunction
+
+  // Full writes to pages 0 and 1 with P and P2 off chip and their reads held, so that the walk
+  // of page 0 holds both while the counter block of page 1 is pushed out by MAC fills. The block's
+  // update walk needs P and P2 too and must wait for page 0's walk: the sequence counts when page
+  // 1's block is in the eviction buffer while a read of P or P2 is outstanding that was offered
+  // before the block entered the buffer, so by page 0's walk. Without claims the two walks would
+  // read P2 side by side and one would trust a stale copy. The rule is checked directly as well:
+  // never two reads of P or of P2 outstanding at once.
   task tree_wb_model_claims();
     line_t node = cfg.path_line(1, 0);
     line_t upper = cfg.path_line(2, 0);
@@ -369,7 +443,11 @@
     bit stop = 0;
     bit dirty;
     int unsigned rounds = 0;
+    int unsigned double_reads = 0;
     env.protect();
+
+    // A walk's reads of P and P2 are held 1,500 cycles
+    env.set_progress_limit(model_progress_limit(1500, 0));
     lines.push_back(cfg.page_line(0, 0));
     lines.push_back(cfg.page_line(1, 0));
     watched = '{node, upper};
@@ -408,11 +486,19 @@
           set_pressure(block, 64'(200 + 100 * round), 60);
           begin
             longint stop_cycle = env.cycle + 3000;
+            longint entered = -1;
             while (env.cycle < stop_cycle) begin
+              bit early_read = 0;
               env.wait_cycles(1);
-              if ((read_out(node) || read_out(upper)) &&
-                  (env.mem.write_out(block) || tree_view != null && tree_view.in_evict(block)))
-                sequence_seen++;
+              if (reads_out(node) > 1 || reads_out(upper) > 1) double_reads++;
+              if (tree_view == null || !tree_view.in_evict(block)) continue;
+              if (entered < 0) entered = env.cycle;
+              foreach (env.mem.reads[i]) begin
+                line_t line = line_of(env.mem.reads[i].addr);
+                if ((line == node || line == upper) && env.mem.reads[i].offer < entered)
+                  early_read = 1;
+              end
+              if (early_read) sequence_seen++;
             end
           end
         join
@@ -424,83 +510,118 @@
       stop = 1;
     join
     $display(
-        "tree_wb_model_claims: %0d rounds with P and P2 off chip, page 1's block leaving while P or P2 was being read in %0d samples",
+        "tree_wb_model_claims: %0d rounds with P and P2 off chip, page 1's block waiting while page 0's walk read P or P2 in %0d samples",
         rounds, sequence_seen);
     env.check(rounds > 0 && sequence_seen > 0, "sequence reached", $sformatf(
               "%0d rounds, %0d samples", rounds, sequence_seen));
+    env.check(double_reads == 0, "one walk reads a node", $sformatf(
+              "%0d samples with two reads of P or P2 outstanding", double_reads));
     env.check(two_owners == 0, "one owner", $sformatf("%0d samples with two", two_owners));
     read_all(lines);
     check_no_fault("tree_wb_model_claims");
   endtask
 
-  // A write to line 0 patched into P on chip, then P pushed out dirty with its write held while
-  // reads of page 0 fill the counter block again
+  // P made dirty on chip by the counter blocks of pages 2 and 3: the first update walk rebuilds P
+  // and keeps it on chip, the second patches it. P is then pushed out with its write held 1,500
+  // cycles, and while P is outstanding, reads of page 2 need the counter block again. Its verify
+  // walk must wait for P's write instead of reading P's old memory copy. The memory model fails
+  // any engine read of a line that waits in the eviction buffer or whose write is outstanding, and
+  // the test checks that the walk read P only after P's B.
   task tree_wb_model_outstanding();
-    line_t node = cfg.path_line(1, 0);
-    line_t block = cfg.path_line(0, 0);
+    line_t node = cfg.path_line(1, 2);
+    line_t block = cfg.path_line(0, 2);
+    line_t other = cfg.path_line(0, 3);
+    longint unsigned thrash = cfg.pages() - cfg.pages() / cfg.level_nodes(int'(cfg.depth()) - 1);
     line_t lines[$];
     line_t watched[$];
-    longint unsigned thrash = cfg.pages() - cfg.pages() / cfg.level_nodes(int'(cfg.depth()) - 1);
     bit stop = 0;
-    bit dirty;
     int unsigned patched = 0;
+    int unsigned waited = 0;
+    int unsigned early = 0;
+    if (tree_view == null) begin
+      env.check(0, "cache view", "the sequence is found through the cache view");
+      return;
+    end
     env.protect();
-    lines.push_back(cfg.page_line(0, 0));
-    lines.push_back(cfg.page_line(0, 1));
-    watched = '{node, block};
+
+    // P's write is held 1,500 cycles
+    env.set_progress_limit(model_progress_limit(0, 1500));
+    lines.push_back(cfg.page_line(2, 0));
+    lines.push_back(cfg.page_line(2, 1));
+    lines.push_back(cfg.page_line(3, 8));
+    watched = '{node, block, other};
     two_owners = 0;
     sequence_seen = 0;
+    write_all(lines);
     fork
       watch_owner(watched, stop);
-      for (int round = 0; round < 3; round++) begin
+      for (int round = 0; round < 4; round++) begin
         bit node_on_chip;
         bit node_dirty;
-        bit block_on_chip;
-        // A cache of clean lines, so that the fill of page 0 can keep P
-        write_all(lines);
+        bit dirty;
+        longint sent_at = -1;
+        longint start;
+
+        // Both counter blocks dirty on chip, then pushed out one after the other
         push_out(thrash + 64'(1200 * round));
         write_all(lines);
-
-        // Counter block out, its entry patched into P
-        for (int k = 0; k < 8; k++) set_write(block, cfg.pages() / 2, 8 * round + k);
-        env.wait_idle();
-        env.wait_engine_quiet(50);
-        node_on_chip  = on_chip(node, node_dirty);
-        block_on_chip = on_chip(block, dirty);
-        $display("tree_wb_model_outstanding round %0d: P on chip %0d dirty %0d, block on chip %0d",
-                 round, node_on_chip, node_dirty, block_on_chip);
-        if (!node_on_chip || !node_dirty || block_on_chip) continue;
+        start = env.cycle;
+        for (int b = 0; b < 2; b++) begin
+          line_t leaving = b == 0 ? block : other;
+          model_push(leaving, '{node}, 10);
+          env.wait_idle();
+          env.wait_engine_quiet(50);
+          node_on_chip = on_chip(node, node_dirty);
+          $display(
+              "tree_wb_model_outstanding round %0d: block %h pushed out, on chip %0d; P on chip %0d dirty %0d, read %0d and written %0d times",
+              round, leaving, on_chip(leaving, dirty), node_on_chip, node_dirty,
+              fills_since(node, start), writes_since(node, start));
+        end
+        if (!node_on_chip || !node_dirty || on_chip(block, dirty) || tree_view.in_evict(block))
+          continue;
         patched++;
 
-        // P out dirty, its write held, while page 0 is read
-        env.mem.line_write_extra[node] = 1200;
+        // P out with its write held, and page 2 read while P is outstanding
+        env.mem.line_write_extra[node] = 1500;
         fork
-          for (int k = 0; k < 8; k++) set_write(node, cfg.pages() / 2 + 64'(4096), 8 * round + k);
-          for (int k = 0; k < 12; k++) begin
-            send(read_line(lines[k % 2], any_id()));
-            env.wait_cycles(40);
-          end
+          model_push(node, '{block}, 12);
           begin
-            longint stop_cycle = env.cycle + 2500;
-            while (env.cycle < stop_cycle) begin
+            longint stop_cycle = env.cycle + 6000;
+            while (env.cycle < stop_cycle && sent_at < 0) begin
               env.wait_cycles(1);
-              if ((env.mem.write_out(node) || tree_view != null && tree_view.in_evict(node)) &&
-                  read_out(block))
-                sequence_seen++;
+              if (!tree_view.in_evict(node) && !env.mem.write_out(node)) continue;
+              if (on_chip(block, dirty) || tree_view.in_evict(block)) break;
+              sent_at = env.cycle;
+              send(read_line(lines[0], any_id()));
+              send(read_line(lines[1], any_id()));
             end
           end
         join
         env.wait_idle();
+        env.wait_engine_quiet(50);
         env.mem.line_write_extra.delete();
+        if (sent_at >= 0) begin
+          bm_tb_mem_read first = first_fill(node, sent_at);
+          longint done = env.mem.write_done_cycle.exists(node) ? env.mem.write_done_cycle[node] : -1;
+          $display(
+              "tree_wb_model_outstanding round %0d: page 2 read at %0d with P outstanding, P's B at %0d, P read at %0d",
+              round, sent_at, done, first == null ? -1 : first.offer);
+          sequence_seen++;
+          if (first != null && done >= sent_at && first.offer > done) waited++;
+          if (first != null && first.offer <= done) early++;
+        end
         read_all(lines);
         quiet_check($sformatf("round %0d", round));
       end
       stop = 1;
     join
     $display(
-        "tree_wb_model_outstanding: %0d rounds with P dirty on chip, a fill of page 0 outstanding while P was leaving in %0d samples",
-        patched, sequence_seen);
-    env.check(patched > 0, "P patched on chip", $sformatf("%0d rounds", patched));
+        "tree_wb_model_outstanding: %0d rounds with P dirty on chip, %0d with page 2 read while P was outstanding, %0d of them with P read after its B",
+        patched, sequence_seen, waited);
+    env.check(waited > 0, "sequence reached", $sformatf(
+              "%0d rounds with P patched, %0d reads while P was outstanding, %0d walks read P after its B",
+              patched, sequence_seen, waited));
+    env.check(early == 0, "P not read before its B", $sformatf("%0d rounds", early));
     env.check(two_owners == 0, "one owner", $sformatf("%0d samples with two", two_owners));
     read_all(lines);
     check_no_fault("tree_wb_model_outstanding");
@@ -522,6 +643,9 @@
     watched = '{block};
     two_owners = 0;
     sequence_seen = 0;
+
+    // P's read and the block's write are held 800 cycles
+    env.set_progress_limit(model_progress_limit(800, 800));
     write_all(lines);
     push_out(thrash);
     fork
@@ -565,79 +689,135 @@
     check_no_fault("tree_wb_model_locked_entry");
   endtask
 
-  // A write to page 1 whose counter fill keeps P on chip, then the counter block pushed out by
-  // MAC fills while other fills land in P's set. With lookup set, reads of pages whose counter
-  // blocks fall in P's set are sent once the block is in the eviction buffer, between its walk's
-  // probes and its patch.
-  task model_reprobe(string name, bit lookup);
+  // Counts of the tree pin checker for some lines, less the counts at a start
+  function int unsigned model_pin_count(bit misses, line_t lines[$], int unsigned start[line_t]);
+    int unsigned total = 0;
+    foreach (lines[i]) begin
+      int unsigned now = misses ? bm_tb_pin_pkg::count(bm_tb_pin_pkg::pin_misses, lines[i]) :
+          bm_tb_pin_pkg::count(bm_tb_pin_pkg::pinned_set_fills, lines[i]);
+      total += now - (start.exists(lines[i]) ? start[lines[i]] : 0);
+    end
+    return total;
+  endfunction
+
+  function void model_pin_mark(bit misses, line_t lines[$], ref int unsigned start[line_t]);
+    foreach (lines[i])
+      start[lines[i]] = misses ? bm_tb_pin_pkg::count(bm_tb_pin_pkg::pin_misses, lines[i]) :
+          bm_tb_pin_pkg::count(bm_tb_pin_pkg::pinned_set_fills, lines[i]);
+  endfunction
+
+  // Counter blocks of pages 1 to 4 dirty on chip under P, pushed out together while fills land
+  // in the set that holds P, P2 and page 0's block at 4 and 16 KiB (and at 4 KiB the nodes above
+  // them too). Reads of P and P2 are held, so a walk whose lowest ancestor on chip is higher keeps
+  // its pin through the read. The sequence of the model is a lookup that drops the ancestor
+  // between an update walk's second probe and its patch: the test needs a fill or insert into the
+  // set of a pinned node of the path, which the tree pin checker (dv/checkers/
+  // bm_tree_pin_checker.sv) counts. The checker also asserts that a pinned node answers every
+  // probe until its patch. The test runs four rounds, and up to twelve until the sequence is seen.
+  task tree_wb_model_pin();
+    string name = "tree_wb_model_pin";
     line_t node = cfg.path_line(1, 0);
-    line_t block = cfg.path_line(0, 1);
+    line_t upper = cfg.path_line(2, 0);
     longint unsigned thrash = cfg.pages() - cfg.pages() / cfg.level_nodes(int'(cfg.depth()) - 1);
     line_t lines[$];
+    line_t blocks[$];
     line_t watched[$];
+    line_t path[$];
+    int unsigned start[line_t];
     bit stop = 0;
-    int unsigned clean_parent = 0;
-    int unsigned dropped = 0;
+    int unsigned seen = 0;
+    int unsigned pinned_cycles = 0;
     env.protect();
-    lines.push_back(cfg.page_line(1, 0));
-    lines.push_back(cfg.page_line(0, 5));
-    watched = '{node, block};
+
+    // Reads of P and P2 are held up to 1,400 cycles
+    env.set_progress_limit(model_progress_limit(1400, 0));
+    for (int p = 1; p <= 4; p++) begin
+      lines.push_back(cfg.page_line(p, 8 * p));
+      blocks.push_back(cfg.path_line(0, p));
+    end
+    for (int level = 1; level < cfg.depth(); level++) path.push_back(cfg.path_line(level, 1));
+    watched = '{node, upper};
     two_owners = 0;
     write_all(lines);
-    push_out(thrash);
+    model_pin_mark(0, path, start);
     fork
       watch_owner(watched, stop);
-      for (int round = 0; round < 6; round++) begin
-        bit seen_clean = 0;
-        bit sent = 0;
-        longint stop_cycle;
-        send(write_line(lines[0], any_id()));
-        env.wait_idle();
-        env.mem.line_write_extra[block] = 600;
+      for (int round = 0; round < 12 && (round < 4 || model_pin_count(0, path, start) == 0);
+           round++) begin
+        bit dirty;
+        int unsigned on_path = 0;
+        push_out(thrash + 64'(1000 * (round % 4)));
+        write_all(lines);
+        for (int level = 1; level < cfg.depth(); level++)
+          on_path += on_chip(cfg.path_line(level, 1), dirty);
+        env.mem.line_read_extra[node] = 400 + 200 * (round % 6);
+        env.mem.line_read_extra[upper] = 400 + 200 * (round % 6);
         fork
-          set_pressure(block, 64'(300 + 80 * round), 60);
-          if (!lookup) for (int k = 0; k < 6; k++) set_write(node, cfg.pages() / 2, 6 * round + k);
-          begin
-            stop_cycle = env.cycle + 4000;
-            while (env.cycle < stop_cycle) begin
-              bit dirty;
-              bit parent_on_chip;
-              env.wait_cycles(1);
-              if (tree_view == null || !tree_view.in_evict(block)) continue;
-              parent_on_chip = on_chip(node, dirty);
-              if (parent_on_chip && !dirty) seen_clean = 1;
-              if (seen_clean && !parent_on_chip) dropped++;
-              if (lookup && !sent) begin
-                sent = 1;
-                for (int k = 0; k < 6; k++) set_write(node, cfg.pages() / 2, 6 * round + k);
-              end
-            end
+          foreach (blocks[b]) model_push(blocks[b], '{node}, 6);
+          for (int k = 0; k < 4; k++) begin
+            model_push(node, blocks, 6);
+            env.wait_cycles(30 + 15 * (round % 4));
           end
         join
-        clean_parent += seen_clean;
         env.wait_idle();
-        env.mem.line_write_extra.delete();
+        env.wait_engine_quiet(50);
+        env.mem.line_read_extra.delete();
+        $display("%s round %0d: %0d path nodes on chip before, %0d events so far", name, round,
+                 on_path, model_pin_count(0, path, start));
         read_all(lines);
         quiet_check($sformatf("round %0d", round));
       end
       stop = 1;
     join
+    seen = model_pin_count(0, path, start);
+    for (int level = 1; level < cfg.depth(); level++)
+      pinned_cycles += bm_tb_pin_pkg::count(bm_tb_pin_pkg::pinned_cycles, cfg.path_line(level, 1));
     $display(
-        "%s: P clean on chip while the block waited in the eviction buffer in %0d of 6 rounds, P gone before the block left in %0d samples",
-        name, clean_parent, dropped);
-    env.check(clean_parent > 0, "sequence reached", $sformatf(
-              "%0d rounds, %0d samples with P dropped", clean_parent, dropped));
+        "%s: %0d fills into the set of a pinned node of the path of pages 1 to 4, %0d cycles with a node of the path pinned",
+        name, seen, pinned_cycles);
+    env.check(seen > 0, "sequence reached", $sformatf("%0d events", seen));
     env.check(two_owners == 0, "one owner", $sformatf("%0d samples with two", two_owners));
-    push_out(thrash + 2000);
     read_all(lines);
     quiet_check("after the reads");
     check_no_fault(name);
   endtask
 
+  // Writes over the children of 16 level-1 nodes that share P's set at 4 KiB (node 16 m covers
+  // pages 128 m to 128 m + 7). Their counter blocks crowd seven other sets, so update walks keep
+  // launching against nodes on chip while other walks insert nodes into the same few sets. The
+  // sequence of the model is an ancestor dropped between a launch's first probe and its second,
+  // which the tree pin checker sees as a pinning probe that misses a node that a probe hit just
+  // before. It counts this for a node of any level, because the rule is the same on every
+  // level, and in our runs it was met about once in a thousand pinning probes. The launch must
+  // then start over rather than patch a node that is gone, and the tree consistency check shows
+  // that no update was lost. The test runs three rounds of traffic, and up to twelve until the
+  // sequence is seen.
   task tree_wb_model_reprobe();
-    model_reprobe("tree_wb_model_reprobe", 0);
-  endtask
+    line_t lines[$];
+    int unsigned first_drops = bm_tb_pin_pkg::pin_drops;
+    int unsigned first_probes = bm_tb_pin_pkg::pin_probes;
+    int unsigned seen = 0;
+    env.protect();
 
-  task tree_wb_model_pin();
-    model_reprobe("tree_wb_model_pin", 1);
+    // No memory holds
+    env.set_progress_limit(model_progress_limit(0, 0));
+    for (int m = 0; m < 16; m++)
+    for (int j = 1; j < 8; j++) lines.push_back(cfg.page_line(64'(128 * m + j), 8 * j + m % 8));
+    write_all(lines, 32);
+    for (int round = 0; round < 12 && (round < 3 || seen == 0); round++) begin
+      random_traffic(400, lines, 85, 32, 0);
+      env.wait_idle();
+      seen = bm_tb_pin_pkg::pin_drops - first_drops;
+      $display("tree_wb_model_reprobe round %0d: %0d of %0d pinning probes missed a node just hit",
+               round, seen, bm_tb_pin_pkg::pin_probes - first_probes);
+    end
+    env.wait_engine_quiet();
+    quiet_check("after the writes");
+    env.check(seen > 0, "sequence reached", $sformatf(
+              "%0d of %0d pinning probes missed a node just hit", seen,
+              bm_tb_pin_pkg::pin_probes - first_probes));
+    lines.shuffle();
+    read_all(lines, 32);
+    quiet_check("after the reads");
+    check_no_fault("tree_wb_model_reprobe");
   endtask
