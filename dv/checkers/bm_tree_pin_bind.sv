@@ -13,5 +13,11 @@ bind bm_meta_cache bm_tree_pin_checker #(
     .tree_rsp      (cache_cli_rsp_o[bm_pkg::META_CLIENT_TREE]),
     .fill_valid    (cache_mem_ar_valid_o),
     .fill          (cache_mem_ar_o),
-    .fill_ready    (mem_cache_ar_ready_i)
+    .fill_ready    (mem_cache_ar_ready_i),
+    .verify_valid  (cache_tree_verify_valid_o),
+    .verify_ready  (tree_cache_verify_ready_i),
+    .update_valid  (cache_tree_update_valid_o),
+    .update_ready  (tree_cache_update_ready_i),
+    .verify_pass   (tree_cache_verify_pass_i),
+    .update_pass   (tree_cache_update_pass_i)
 );

@@ -1,7 +1,8 @@
-// Pins of tree nodes, watched on the tree engine's port of the metadata cache. A pinning probe
-// that misses a node which a probe hit shortly before means that the node was dropped between a
-// launch's two probes. We count those, and the fills and inserts that reach a pinned node's set,
-// for the tests that aim at these cases, and assert that a pinned node stays.
+// Pins of tree nodes, watched on the tree engine's port of the metadata cache. One launch attempt
+// runs at a time and ends when the cache's request is taken or handed back, so a pinning probe
+// that misses a node which a probe of the same attempt hit means that the node was dropped
+// between the attempt's two probes. We count those, and the fills and inserts that reach a pinned
+// node's set, for the tests that aim at these cases, and assert that a pinned node stays.
 module bm_tree_pin_checker
   import bm_pkg::*;
 #(
@@ -18,31 +19,39 @@ module bm_tree_pin_checker
     input meta_rsp_t tree_rsp,
     input logic      fill_valid,
     input eng_cmd_t  fill,
-    input logic      fill_ready
+    input logic      fill_ready,
+    input logic      verify_valid,
+    input logic      verify_ready,
+    input logic      update_valid,
+    input logic      update_ready,
+    input logic      verify_pass,
+    input logic      update_pass
 );
 
   localparam int unsigned TAGS = 2 ** META_TAG_W;
   localparam int unsigned SLOTS = 4;
 
-  meta_op_e               open_op_q   [ TAGS];
-  line_addr_t             open_line_q [ TAGS];
+  meta_op_e               open_op_q     [       TAGS];
+  line_addr_t             open_line_q   [       TAGS];
   logic       [SLOTS-1:0] pin_valid_q;
-  line_addr_t             pin_line_q  [SLOTS];
+  line_addr_t             pin_line_q    [      SLOTS];
 
-  // Cycle of the last probe hit of each node
-  localparam int unsigned RECENT = 256;
-  longint           cycle;
-  longint           last_hit      [line_addr_t];
+  // Nodes that a probe of the running launch attempt hit
+  bit                     seen_hit      [line_addr_t];
+  logic                   attempt_end;
 
-  meta_op_e         answer_op;
-  line_addr_t       answer_line;
-  logic       [1:0] answer_slot;
-  logic             answer_probe;
-  logic             answer_on_pin;
+  meta_op_e               answer_op;
+  line_addr_t             answer_line;
+  logic       [      1:0] answer_slot;
+  logic                   answer_probe;
+  logic                   answer_on_pin;
 
-  assign answer_op    = open_op_q[tree_rsp.tag];
-  assign answer_line  = open_line_q[tree_rsp.tag];
-  assign answer_slot  = tree_rsp.tag[1:0];
+  assign attempt_end = verify_valid && verify_ready || update_valid && update_ready || verify_pass
+      || update_pass;
+
+  assign answer_op = open_op_q[tree_rsp.tag];
+  assign answer_line = open_line_q[tree_rsp.tag];
+  assign answer_slot = tree_rsp.tag[1:0];
   assign answer_probe = answer_op == META_OP_PROBE || answer_op == META_OP_PIN_PROBE;
 
   always_comb begin
@@ -77,17 +86,17 @@ module bm_tree_pin_checker
 
   // Counts for the tests
   always @(posedge clk_i) begin
-    bit recent_hit;
-    cycle++;
-    recent_hit = tree_rsp_valid && last_hit.exists(answer_line) &&
-        cycle - last_hit[answer_line] <= RECENT;
-    if (tree_rsp_valid && answer_probe && !tree_rsp.miss) last_hit[answer_line] = cycle;
+    bit dropped;
+    dropped = tree_rsp_valid && answer_op == META_OP_PIN_PROBE && tree_rsp.miss &&
+        seen_hit.exists(answer_line);
+    if (attempt_end) seen_hit.delete();
+    else if (tree_rsp_valid && answer_probe && !tree_rsp.miss) seen_hit[answer_line] = 1;
     if (rst_ni && !ctrl_fail_i) begin
       if (tree_rsp_valid && answer_op == META_OP_PIN_PROBE) begin
         bm_tb_pin_pkg::pin_probes++;
         if (tree_rsp.miss) bm_tb_pin_pkg::pin_probe_misses++;
       end
-      if (tree_rsp_valid && answer_op == META_OP_PIN_PROBE && tree_rsp.miss && recent_hit) begin
+      if (dropped) begin
         bm_tb_pin_pkg::pin_drops++;
         bm_tb_pin_pkg::pin_misses[answer_line]++;
       end

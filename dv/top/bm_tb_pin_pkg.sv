@@ -1,6 +1,7 @@
 // Counts of the tree pin checker, read by the top-level tests
 package bm_tb_pin_pkg;
-  // Pinning probes that missed a node which a probe hit within 256 cycles, in all and by node
+  // Pinning probes that missed a node which a probe of the same launch attempt hit, in all and by
+  // node
   int unsigned pin_drops;
   int unsigned pin_misses[logic [33:0]];
 
