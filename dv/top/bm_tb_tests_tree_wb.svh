@@ -419,6 +419,13 @@
     return count;
   endfunction
 
+  // An upstream write of a line not yet answered
+  function bit write_pending(line_t line);
+    for (int id = 0; id < 64; id++)
+    foreach (env.sb.wr_q[id][i]) if (env.sb.wr_q[id][i].line == line) return 1;
+    return 0;
+  endfunction
+
   // Engine reads of a line outstanding now
   function int unsigned reads_out(line_t line);
     int unsigned count = 0;
@@ -427,12 +434,12 @@
   endfunction
 
   // Full writes to pages 0 and 1 with P and P2 off chip and their reads held, so that the walk
-  // of page 0 holds both while the counter block of page 1 is pushed out by MAC fills. The block's
-  // update walk needs P and P2 too and must wait for page 0's walk: the sequence counts when page
-  // 1's block is in the eviction buffer while a read of P or P2 is outstanding that was offered
-  // before the block entered the buffer, so by page 0's walk. Without claims the two walks would
-  // read P2 side by side and one would trust a stale copy. The rule is checked directly as well:
-  // never two reads of P or of P2 outstanding at once.
+  // of page 0 holds them while the counter block of page 1 is pushed out by fills of its set. The
+  // block's update walk needs P and P2 too. The sequence counts while page 1's block is in the
+  // eviction buffer, page 0's write still waits for its counter block and a read of P or P2 is
+  // outstanding: both walks need the same nodes at once and one of them reads them. Without claims
+  // the two walks would read P2 side by side and one would trust a stale copy. The rule is checked
+  // directly as well: never two reads of P or of P2 outstanding at once.
   task tree_wb_model_claims();
     line_t node = cfg.path_line(1, 0);
     line_t upper = cfg.path_line(2, 0);
@@ -483,22 +490,15 @@
         env.wait_cycles(20);
         send(write_line(lines[1], any_id()));
         fork
-          set_pressure(block, 64'(200 + 100 * round), 60);
+          model_push(block, '{node, upper}, 12);
           begin
             longint stop_cycle = env.cycle + 3000;
-            longint entered = -1;
             while (env.cycle < stop_cycle) begin
-              bit early_read = 0;
               env.wait_cycles(1);
               if (reads_out(node) > 1 || reads_out(upper) > 1) double_reads++;
-              if (tree_view == null || !tree_view.in_evict(block)) continue;
-              if (entered < 0) entered = env.cycle;
-              foreach (env.mem.reads[i]) begin
-                line_t line = line_of(env.mem.reads[i].addr);
-                if ((line == node || line == upper) && env.mem.reads[i].offer < entered)
-                  early_read = 1;
-              end
-              if (early_read) sequence_seen++;
+              if (tree_view == null || !tree_view.in_evict(block) || !write_pending(lines[0]))
+                continue;
+              if (reads_out(node) > 0 || reads_out(upper) > 0) sequence_seen++;
             end
           end
         join
@@ -510,7 +510,7 @@
       stop = 1;
     join
     $display(
-        "tree_wb_model_claims: %0d rounds with P and P2 off chip, page 1's block waiting while page 0's walk read P or P2 in %0d samples",
+        "tree_wb_model_claims: %0d rounds with P and P2 off chip, page 1's block in the eviction buffer and page 0's write waiting while P or P2 was read in %0d samples",
         rounds, sequence_seen);
     env.check(rounds > 0 && sequence_seen > 0, "sequence reached", $sformatf(
               "%0d rounds, %0d samples", rounds, sequence_seen));
@@ -785,13 +785,14 @@
   // Writes over the children of 16 level-1 nodes that share P's set at 4 KiB (node 16 m covers
   // pages 128 m to 128 m + 7). Their counter blocks crowd seven other sets, so update walks keep
   // launching against nodes on chip while other walks insert nodes into the same few sets. The
-  // sequence of the model is an ancestor dropped between a launch's first probe and its second,
-  // which the tree pin checker sees as a pinning probe that misses a node that a probe hit just
-  // before. It counts this for a node of any level, because the rule is the same on every
-  // level, and in our runs it was met about once in a thousand pinning probes. The launch must
-  // then start over rather than patch a node that is gone, and the tree consistency check shows
-  // that no update was lost. The test runs three rounds of traffic, and up to twelve until the
-  // sequence is seen.
+  // sequence of the model is an ancestor dropped between a launch's first probe and its second.
+  // The tree pin checker sees it as a pinning probe that misses a node which a probe of the same
+  // launch attempt hit, and counts it for a node of any level, because the rule is the same on
+  // every level. The attempt must then hand its request back rather than patch a node that is
+  // gone, and the tree consistency check shows that no update was lost. The oldest waiting
+  // request pins its ancestor at the first probe, so its attempts cannot meet this, and the
+  // checker's assertion that a pinned node answers every probe would fire if they did. The test
+  // runs three rounds of traffic, and up to twelve until the sequence is seen.
   task tree_wb_model_reprobe();
     line_t lines[$];
     int unsigned first_drops = bm_tb_pin_pkg::pin_drops;
@@ -808,13 +809,14 @@
       random_traffic(400, lines, 85, 32, 0);
       env.wait_idle();
       seen = bm_tb_pin_pkg::pin_drops - first_drops;
-      $display("tree_wb_model_reprobe round %0d: %0d of %0d pinning probes missed a node just hit",
-               round, seen, bm_tb_pin_pkg::pin_probes - first_probes);
+      $display(
+          "tree_wb_model_reprobe round %0d: %0d of %0d pinning probes missed a node that their launch attempt had hit",
+          round, seen, bm_tb_pin_pkg::pin_probes - first_probes);
     end
     env.wait_engine_quiet();
     quiet_check("after the writes");
     env.check(seen > 0, "sequence reached", $sformatf(
-              "%0d of %0d pinning probes missed a node just hit", seen,
+              "%0d of %0d pinning probes missed a node that their attempt had hit", seen,
               bm_tb_pin_pkg::pin_probes - first_probes));
     lines.shuffle();
     read_all(lines, 32);
