@@ -338,11 +338,6 @@
     return tree_view.get_line(line, dirty, data);
   endfunction
 
-  function bit read_out(line_t line);
-    foreach (env.mem.reads[i]) if (line_of(env.mem.reads[i].addr) == line) return 1;
-    return 0;
-  endfunction
-
   // A line valid on chip and in the eviction buffer at once, sampled every cycle until stop
   int unsigned two_owners;
   int unsigned sequence_seen;
@@ -378,7 +373,8 @@
     return attempts * 64 + (walks + 1) * walk_cycles;
   endfunction
 
-  // The low four address bits of a metadata line give its set at 4 KiB and the low six at 16 KiB
+  // Two metadata lines can share a set when their low four address bits match, because the set is
+  // given by the low four bits at 4 KiB and by the low six at 16 KiB
   function bit model_same_set(line_t a, line_t b);
     return a[3:0] == b[3:0];
   endfunction
