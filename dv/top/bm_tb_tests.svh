@@ -1420,6 +1420,9 @@ class bm_tb_tests;
     longint unsigned others = cfg.pages() - cfg.pages() / cfg.level_nodes(int'(cfg.depth()) - 1);
     env.protect();
 
+    // No memory holds
+    env.set_progress_limit(walk_progress_limit(0, 0));
+
     // Two versions of the path in memory, with written neighbours to splice from
     send(write_line(first, any_id()));
     send(write_line(cfg.page_line(target - 1, 0), any_id()));

@@ -353,7 +353,7 @@
     end
   endtask
 
-  // Progress limit of a model test, from the bounds in the specification's "Progress of walks".
+  // Progress limit of a test, from the bounds in the specification's "Progress of walks".
   // While a request waits, at most W walks start ahead of it and at most A launch attempts are
   // made, for four slots, 16 requesters and 8 eviction entries. We give each attempt 64 cycles
   // (two cache round trips, measured at 33 cycles for a whole launch in the architecture notes)
@@ -361,7 +361,7 @@
   // longest latency of 140 cycles plus the holds the test sets on a node read and on two writes,
   // and 200 cycles for its hashes and cache operations (update walks were measured at up to 464
   // cycles with 110-cycle memory). The request's own walk is one more.
-  function int unsigned model_progress_limit(int unsigned read_hold, int unsigned write_hold);
+  function int unsigned walk_progress_limit(int unsigned read_hold, int unsigned write_hold);
     int unsigned slots = 4;
     int unsigned requesters = 16;
     int unsigned entries = 8;
@@ -450,7 +450,7 @@
     env.protect();
 
     // A walk's reads of P and P2 are held 1,500 cycles
-    env.set_progress_limit(model_progress_limit(1500, 0));
+    env.set_progress_limit(walk_progress_limit(1500, 0));
     lines.push_back(cfg.page_line(0, 0));
     lines.push_back(cfg.page_line(1, 0));
     watched = '{node, upper};
@@ -541,7 +541,7 @@
     env.protect();
 
     // P's write is held 1,500 cycles
-    env.set_progress_limit(model_progress_limit(0, 1500));
+    env.set_progress_limit(walk_progress_limit(0, 1500));
     lines.push_back(cfg.page_line(2, 0));
     lines.push_back(cfg.page_line(2, 1));
     lines.push_back(cfg.page_line(3, 8));
@@ -641,7 +641,7 @@
     sequence_seen = 0;
 
     // P's read and the block's write are held 800 cycles
-    env.set_progress_limit(model_progress_limit(800, 800));
+    env.set_progress_limit(walk_progress_limit(800, 800));
     write_all(lines);
     push_out(thrash);
     fork
@@ -726,7 +726,7 @@
     env.protect();
 
     // Reads of P and P2 are held up to 1,400 cycles
-    env.set_progress_limit(model_progress_limit(1400, 0));
+    env.set_progress_limit(walk_progress_limit(1400, 0));
     for (int p = 1; p <= 4; p++) begin
       lines.push_back(cfg.page_line(p, 8 * p));
       blocks.push_back(cfg.path_line(0, p));
@@ -778,8 +778,8 @@
     check_no_fault(name);
   endtask
 
-  // Writes over the children of 16 level-1 nodes that share P's set at 4 KiB (node 16 m covers
-  // pages 128 m to 128 m + 7). Their counter blocks crowd seven other sets, so update walks keep
+  // Writes over the children of 16 level-1 nodes that share P's set at 4 and 16 KiB (node 64 m
+  // covers pages 512 m to 512 m + 7). Their counter blocks crowd seven other sets, so update walks keep
   // launching against nodes on chip while other walks insert nodes into the same few sets. The
   // sequence of the model is an ancestor dropped between a launch's first probe and its second.
   // The tree pin checker sees it as a pinning probe that misses a node which a probe of the same
@@ -797,9 +797,9 @@
     env.protect();
 
     // No memory holds
-    env.set_progress_limit(model_progress_limit(0, 0));
+    env.set_progress_limit(walk_progress_limit(0, 0));
     for (int m = 0; m < 16; m++)
-    for (int j = 1; j < 8; j++) lines.push_back(cfg.page_line(64'(128 * m + j), 8 * j + m % 8));
+    for (int j = 1; j < 8; j++) lines.push_back(cfg.page_line(64'(512 * m + j), 8 * j + m % 8));
     write_all(lines, 32);
     for (int round = 0; round < 12 && (round < 3 || seen == 0); round++) begin
       random_traffic(400, lines, 85, 32, 0);
