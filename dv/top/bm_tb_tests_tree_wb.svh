@@ -728,8 +728,8 @@
     // Reads of P and P2 are held up to 1,400 cycles
     env.set_progress_limit(walk_progress_limit(1400, 0));
     for (int p = 1; p <= 4; p++) begin
-      lines.push_back(cfg.page_line(p, 8 * p));
-      blocks.push_back(cfg.path_line(0, p));
+      lines.push_back(cfg.page_line(64'(p), 8 * p));
+      blocks.push_back(cfg.path_line(0, 64'(p)));
     end
     for (int level = 1; level < cfg.depth(); level++) path.push_back(cfg.path_line(level, 1));
     watched = '{node, upper};
@@ -742,7 +742,8 @@
            round++) begin
         bit dirty;
         int unsigned on_path = 0;
-        push_out(thrash + 64'(1000 * (round % 4)));
+        int unsigned offset = 1000 * (round % 4);
+        push_out(thrash + 64'(offset));
         write_all(lines);
         for (int level = 1; level < cfg.depth(); level++)
           on_path += on_chip(cfg.path_line(level, 1), dirty);
