@@ -65,6 +65,14 @@ class bm_tb_memory;
   // AWREADY stays low while an engine write is offered, so that write-backs queue inside the block
   bit hold_engine_aw;
 
+  // AWREADY stays low while an engine write of one of these lines is offered
+  bit hold_aw_line[line_t];
+
+  // Engine reads of these lines get no R beat, and engine writes of those no B, until the test
+  // takes the line out of the set
+  bit hold_r_line[line_t];
+  bit hold_b_line[line_t];
+
   // With reverse_b_group set, the Bs of engine writes are held until that many are ready, or
   // until the oldest has waited reverse_b_wait cycles, and then offered newest first
   int unsigned reverse_b_group;
@@ -453,7 +461,8 @@ class bm_tb_memory;
   function int pick_read();
     bit seen[bit [7:0]];
     foreach (reads[i]) begin
-      if (!seen.exists(reads[i].id) && reads[i].ready_at <= cycle) return i;
+      bit held = reads[i].id[7] && hold_r_line.exists(line_of(reads[i].addr));
+      if (!seen.exists(reads[i].id) && reads[i].ready_at <= cycle && !held) return i;
       seen[reads[i].id] = 1;
     end
     return -1;
@@ -472,7 +481,7 @@ class bm_tb_memory;
       end
     end
     foreach (b_q[i]) begin
-      bit held = reverse_b_group > 0 && b_q[i].id[7];
+      bit held = b_q[i].id[7] && (reverse_b_group > 0 || hold_b_line.exists(line_of(b_q[i].addr)));
       if (!seen.exists(b_q[i].id) && b_q[i].ready_at <= cycle && !held) return i;
       seen[b_q[i].id] = 1;
     end
@@ -540,6 +549,7 @@ class bm_tb_memory;
     vif.awready = draw(ready_percent);
     vif.wready  = draw(ready_percent);
     if (hold_engine_aw && vif.awvalid && vif.awid[7]) vif.awready = 0;
+    if (vif.awvalid && vif.awid[7] && hold_aw_line.exists(line_of(vif.awaddr))) vif.awready = 0;
 
     if (!(vif.rvalid && !r_fire)) begin
       vif.rvalid = 0;

@@ -50,6 +50,16 @@ module bm_tb_meta_view
     return 1'b0;
   endfunction
 
+  // Entry e of the eviction buffer, busy or not, with its line
+  function automatic bit evict_entry(input int unsigned e, output bit [33:0] line_addr);
+    line_addr = bm_meta_cache.u_evict.line_q[e];
+    return bm_meta_cache.u_evict.busy[e];
+  endfunction
+
+  function automatic int unsigned sets();
+    return 2 ** SET_W;
+  endfunction
+
 endmodule
 
 bind bm_meta_cache bm_tb_meta_view #(.SET_W(SET_W)) u_tb_meta_view ();

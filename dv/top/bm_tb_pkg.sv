@@ -16,6 +16,16 @@ package bm_tb_pkg;
     pure virtual function bit get_line(line_t line, output bit dirty, output line_data_t data);
     pure virtual function bit in_evict(line_t line);
     pure virtual function bit [63:0] root_entry(int k);
+
+    // Eviction-buffer entries and the cache's set count, for the progress tests
+    virtual function bit evict_entry(int e, output line_t line);
+      line = '0;
+      return 0;
+    endfunction
+
+    virtual function int unsigned sets();
+      return 0;
+    endfunction
   endclass
 
   bm_tb_tree_view tree_view;

@@ -146,6 +146,14 @@ module tb_top #(
     virtual function bit [63:0] root_entry(int k);
       return u_dut.u_tree_engine.u_tb_tree_view.root_entry(k);
     endfunction
+
+    virtual function bit evict_entry(int e, output line_t line);
+      return u_dut.u_meta_cache.u_tb_meta_view.evict_entry(e, line);
+    endfunction
+
+    virtual function int unsigned sets();
+      return u_dut.u_meta_cache.u_tb_meta_view.sets();
+    endfunction
   endclass
 `endif
 
