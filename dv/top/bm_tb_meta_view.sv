@@ -50,6 +50,16 @@ module bm_tb_meta_view
     return 1'b0;
   endfunction
 
+  // Way w of a set: complete and valid, with its dirty bit and line
+  function automatic bit way_line(input int unsigned set, input int unsigned way, output bit dirty,
+                                  output bit [33:0] line_addr);
+    logic [META_WAYS*TAG_FIELD_W-1:0] tags;
+    tags = bm_meta_cache.u_lookup.u_tags.g_flops.memory_q[set];
+    line_addr = {tags[way*TAG_FIELD_W+:LINE_TAG_W], SET_W'(set)};
+    dirty = bm_meta_cache.u_lookup.dirty_q[set][way];
+    return bm_meta_cache.u_lookup.valid_q[set][way] && !bm_meta_cache.u_lookup.owned_q[set][way];
+  endfunction
+
   // Entry e of the eviction buffer, busy or not, with its line
   function automatic bit evict_entry(input int unsigned e, output bit [33:0] line_addr);
     line_addr = bm_meta_cache.u_evict.line_q[e];

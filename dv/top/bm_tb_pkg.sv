@@ -26,6 +26,18 @@ package bm_tb_pkg;
     virtual function int unsigned sets();
       return 0;
     endfunction
+
+    virtual function bit way_line(int set, int way, output bit dirty, output line_t line);
+      dirty = 0;
+      line  = '0;
+      return 0;
+    endfunction
+
+    // Walk request r (miss registers 0 to 7, then eviction entries 0 to 7) waiting, with its line
+    virtual function bit waiting(int r, output line_t line);
+      line = '0;
+      return 0;
+    endfunction
   endclass
 
   bm_tb_tree_view tree_view;

@@ -154,6 +154,14 @@ module tb_top #(
     virtual function int unsigned sets();
       return u_dut.u_meta_cache.u_tb_meta_view.sets();
     endfunction
+
+    virtual function bit way_line(int set, int way, output bit dirty, output line_t line);
+      return u_dut.u_meta_cache.u_tb_meta_view.way_line(set, way, dirty, line);
+    endfunction
+
+    virtual function bit waiting(int r, output line_t line);
+      return u_dut.u_tree_engine.u_tb_tree_view.waiting(r, line);
+    endfunction
   endclass
 `endif
 
