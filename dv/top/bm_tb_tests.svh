@@ -1847,6 +1847,7 @@ class bm_tb_tests;
   `include "bm_tb_tests_fail.svh"
   `include "bm_tb_tests_tree.svh"
   `include "bm_tb_tests_tree_wb.svh"
+  `include "bm_tb_tests_tree_progress.svh"
   `include "bm_tb_tests_mode.svh"
   `include "bm_tb_tests_stream.svh"
 
@@ -1916,6 +1917,14 @@ class bm_tb_tests;
       "tree_wb_model_reprobe": tree_wb_model_reprobe();
       "tree_wb_model_pin": tree_wb_model_pin();
       "tree_random": tree_random();
+      "tree_progress_oldest_update": tree_progress_oldest("tree_progress_oldest_update", 0);
+      "tree_progress_oldest_verify": tree_progress_oldest("tree_progress_oldest_verify", 1);
+      "tree_progress_insert_wait": tree_progress_insert_wait();
+      "tree_progress_siblings": tree_progress_siblings();
+      "tree_progress_fail_insert": tree_progress_fail_insert();
+      "tree_progress_pin": tree_progress_pin();
+      "tree_progress_three_requests": tree_progress_three_requests();
+      "tree_progress_full_buffer": tree_progress_full_buffer();
       "ctr_fill_error": fill_error(0);
       "walk_fill_error": fill_error(1);
       "reenc_basic": reenc_basic();
