@@ -1350,6 +1350,9 @@ class bm_tb_tests;
     line_t lower[$];
     longint unsigned subtree;
     longint unsigned stride = cfg.pages() / 48;
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency
+    set_tree_limit("tree_depth");
     env.protect();
     $display("tree_depth: s %0d, depth %0d, %0d pages", cfg.region_log2, cfg.depth(), cfg.pages());
 
@@ -1492,6 +1495,9 @@ class bm_tb_tests;
   task tree_r1();
     line_t lines[$];
     int unsigned refetched = 0;
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency plus the 300-cycle engine write hold
+    set_tree_limit("tree_r1", 0, 300);
     env.protect();
 
     // Eight sibling pages under each of 12 level-1 nodes far apart
@@ -1533,6 +1539,9 @@ class bm_tb_tests;
     line_t lines[$];
     int unsigned most = 0;
     bit done = 0;
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency plus the 600-cycle engine write hold
+    set_tree_limit("tree_r2", 0, 600);
     env.protect();
     for (int i = 0; i < 400; i++)
       lines.push_back(cfg.page_line(64'(i) * (cfg.pages() / 400) + 5, 7));
@@ -1574,6 +1583,9 @@ class bm_tb_tests;
     bit [39:0] addr;
     int attempt;
     bit fetched = 0;
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency
+    set_tree_limit("tree_r7");
     env.protect();
     send(write_line(cfg.page_line(target, 0), any_id()));
     env.wait_idle();
@@ -1621,6 +1633,9 @@ class bm_tb_tests;
   task tree_walk_race();
     line_t lines[$];
     int unsigned meetings = 0;
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency plus the 150-cycle engine read hold
+    set_tree_limit("tree_walk_race", 150, 0);
     env.protect();
     for (int family = 0; family < 16; family++)
       for (int p = 0; p < 8; p++)
@@ -1662,6 +1677,9 @@ class bm_tb_tests;
     int unsigned late_writes = 0;
     int unsigned in_flight = 0;
     bit seen = 0;
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency
+    set_tree_limit("tree_tamper_fail");
     env.fail_on_tamper = 1;
     env.protect();
     env.apb.write_ok(REG_IRQ_ENABLE, 32'h4);
@@ -1755,6 +1773,9 @@ class bm_tb_tests;
     longint cycles;
     int unsigned count = 4000;
     int unsigned beats_before = env.sb.reads_done + env.sb.writes_done;
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency
+    set_tree_limit("random_region");
     env.protect();
     first_cycle = env.cycle;
     for (int i = 0; i < count; i++) begin

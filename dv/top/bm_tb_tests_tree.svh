@@ -120,6 +120,9 @@
     longint start;
     int unsigned expected;
     int unsigned seen;
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency
+    set_tree_limit("tree_cached_walk");
     env.protect();
     settle_pages({first_page, sibling_page, cousin_page});
     for (int level = 0; level < int'(cfg.depth()); level++)
@@ -170,6 +173,9 @@
     };
     bit settled = 1;
     int unsigned expected;
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency
+    set_tree_limit("tree_cached_tamper");
     env.protect();
     settle_pages(pages);
     foreach (pages[i]) settled &= off_chip(pages[i]);
@@ -278,6 +284,9 @@
   // Consistency after every quiet spell of a write-heavy mix over sixteen families of pages
   task tree_consistency();
     line_t lines[$];
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency
+    set_tree_limit("tree_consistency");
     env.protect();
     for (int family = 0; family < 16; family++)
       for (int p = 0; p < 8; p++)
@@ -316,6 +325,9 @@
     env.master.ready_percent = 70;
     env.master.valid_percent = 80;
     env.master.w_early = 1;
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency and its 70% backpressure
+    set_tree_limit("tree_random");
     shape.weight_illegal = 3;
     for (int part = 0; part < 3; part++) begin
       random_traffic(1000, all, 50, 24, 4);
@@ -432,6 +444,9 @@
     longint unsigned subtree = cfg.pages() / 64'(subtrees);
     line_t all[$];
     string gaps = "";
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency
+    set_tree_limit("tree_wb_siblings_fresh");
     pair_meetings = 0;
     for (int round = 0; round < 3; round++) begin
       line_t lines[$];
@@ -519,6 +534,9 @@
     line_t lines[$];
     longint unsigned families[$];
     bit stop = 0;
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency plus the 500-cycle engine write hold
+    set_tree_limit("tree_wb_dirty_parent_in_evict", 0, 500);
     env.protect();
     for (int family = 0; family < 24; family++) begin
       families.push_back(64'(family) * (cfg.pages() / 24) + 64'(8 * family));
@@ -568,6 +586,9 @@
     int unsigned dirty_samples = 0;
     int unsigned node_writes = 0;
     bit stop = 0;
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency
+    set_tree_limit("tree_wb_no_fallback");
     env.protect();
     for (int family = 0; family < 4; family++) begin
       families.push_back(64'(family) * (cfg.pages() / 4) + 64'(8 * (family + 3)));
@@ -620,6 +641,9 @@
   // order, four at a time
   task tree_wb_write_ids();
     line_t lines[$];
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency plus the Bs held up to 150 cycles for reversal
+    set_tree_limit("tree_wb_write_ids", 0, 150);
     env.protect();
     for (int family = 0; family < 32; family++)
       family_lines(lines, 64'(family) * (cfg.pages() / 32) + 64'(8 * family), 2, 1);
@@ -670,6 +694,9 @@
     bit fetched = 0;
     longint start;
     int attempt;
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency
+    set_tree_limit("tree_wb_replay_written_node");
     env.protect();
 
     // Two versions of the node in memory
@@ -759,6 +786,9 @@
     line_data_t current;
     line_data_t old_copy;
     int attempt;
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency
+    set_tree_limit("tree_wb_replay_dirty_on_chip");
     env.protect();
     family_lines(lines, target, 8, 1);
 
@@ -822,6 +852,9 @@
     longint first_w;
     real share;
     real per_block;
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency
+    set_tree_limit("tree_write_stream");
     env.protect();
     node_before = env.mem.node_writes();
     blocks_before = env.mem.counter_block_writes();

@@ -54,6 +54,10 @@
     line_t lines[$];
     longint unsigned families[$];
     bit stop = 0;
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency plus the largest write hold of its rounds, 800
+    // cycles on the level-1 nodes
+    set_tree_limit("tree_wb_insert_before_b", 0, 800);
     env.protect();
     spread_families(lines, families, 24, 1);
     write_all(lines, 32);
@@ -125,6 +129,9 @@
   // root subtree.
   task tree_wb_update_tamper();
     line_t plain_lines[$];
+    // Limit from the walks and launch attempts the specification allows ahead at this depth, each
+    // walk at the memory model's worst latency
+    set_tree_limit("tree_wb_update_tamper");
     for (int j = 0; j < 2; j++) plain_lines.push_back(pass_line(40 + j));
     for (int round = 0; round < 2; round++) begin
       string name = $sformatf("tree_wb_update_tamper round %0d", round);
