@@ -277,13 +277,20 @@ the stage, because a forward flag computed from the decision in the load
 cycle was the latest path of the cache.
 
 Synthesized alone with the synthesis script at the slow corner
-(``tools/synth.sh bm_meta_cache``), the cache has 50,787 cells, 12,519 of
-them registers, and 15 ps of setup slack at 2,780 ps. The latest path now runs
-from the decision stage's request register to the stage's client register.
-Synthesis trades any spare time for area, so the slack it reports stays close
-to zero whichever path is shortened. Against a 2,680 ps clock the same RTL
-meets timing with 20 ps to spare, and the tree engine (44,484 cells, 0 ps at
-2,780 ps) with 21 ps. Replays and installs do not read it, because
+(``tools/synth.sh bm_meta_cache``, which ``make synth-units`` runs), the
+cache has 50,969 cells, 12,563 of them registers, and 4 ps of setup slack at
+2,780 ps. The latest path runs from the decision stage's request register to
+the stage's client register. Synthesis trades any spare time for area, so the
+slack it reports stays close to zero whichever path is shortened. Before the
+age order and the held victim entry the cache had 50,787 cells and 15 ps, and
+against a 2,680 ps clock it met timing with 20 ps to spare, as did the tree
+engine (44,484 cells, 0 ps at 2,780 ps) with 21 ps. The tree engine now has
+48,422 cells, 9,798 of them registers (the launcher 7,400 and 1,330), and
+64 ps of slack at 2,780 ps, with its latest path from the configuration into
+the oldest request's path lines. The path from the eviction buffer's
+offer to the launcher's take crosses the two units. ``make synth`` times it
+with the whole block, which meets 2,780 ps with 4 ps to spare (336,033 cells),
+its latest path lying in the request tracker. Replays and installs do not read it, because
 they act on the way their miss register already holds. Beside each tag the
 row holds the tree level of a node (4 bits), which the eviction of a dirty
 node needs for its update request. The flush has to clear every line in one
@@ -301,12 +308,14 @@ pins the way it hit for its walk slot, in one of four pin registers, and
 records the node's level beside its tag. An insert writes a node one row per
 request. A verify walk's insert takes a free way, or else the pseudo-LRU way
 if it holds a clean line that is not pinned, and is dropped otherwise. An
-update walk's insert of its lowest rebuilt node takes the way that the victim
-choice of a miss would give (a free way first, pinned ways never), and its
-other inserts follow the verify rule. If that way holds a dirty line, the line
-is moved into the eviction entry that is held for the walk's slot, so it
-becomes outstanding and a counter block or node gets its update walk. That
-entry is the walk's own. When the walk reports its line done with rebuilt
+update walk's insert takes the way that the victim choice of a miss would give
+(a free way first, pinned ways never). For its lowest rebuilt node
+(``wmask`` 2'b01), a dirty line in that way is moved into the eviction entry
+that is held for the walk's slot. For its other rebuilt nodes (``wmask``
+2'b10), a dirty line is moved only into a free entry, and with none the insert
+is dropped without waiting. A moved line becomes outstanding, and a counter
+block or node gets its update walk. The held entry is the walk's own. When the
+walk reports its line done with rebuilt
 nodes to insert (``tree_cache_update_hold_i``), the entry is kept at its
 write's B instead of being freed, and ``cache_tree_held_o`` tells the slot.
 The walk sends this insert only once its entry is held, so the insert never
@@ -333,9 +342,9 @@ sits in the eviction buffer (from entering it until its B or its drop),
 whatever ``miss`` says. Every tree-client request carries its walk slot in
 ``tag[1:0]``, and the tree engine keeps the tags of its open requests unique
 with ``tag[5:2]``. A pinning probe carries the node's level (1 to 7) in
-``wdata[3:0]``. An insert writes whole rows, so its ``wmask`` tells the two
-kinds apart: 2'b11 from a verify walk and 2'b01 (``wmask[1]`` clear) from an
-update walk. A pinning probe that hits pins the way for that slot, and a
+``wdata[3:0]``. An insert writes whole rows, so its ``wmask`` tells the three
+kinds apart: 2'b11 from a verify walk, 2'b01 for the lowest rebuilt node of an
+update walk and 2'b10 for its other rebuilt nodes. A pinning probe that hits pins the way for that slot, and a
 slot holds at most one pin. A patch writes the masked row of the slot's
 pinned node through the pin's set and way, whatever line it names, sets the
 dirty bit and releases the pin, and answers ``miss`` only if the slot held no
@@ -557,14 +566,14 @@ node rebuilds the path. Its rebuilt level-1 node is inserted, pushing a dirty
 MAC line out into the walk's own entry if need be, and the next seven counter
 blocks under it cost one patch each. The top-level test ``tree_write_stream``
 (seed 121, full-line writes over 2 MiB, 16 KiB cache, ``s = 26``, five
-levels, run with ``make test``) measures 136 node writes for 357
-counter-block write-backs, 0.38 a block against the limit of ``D - 1 = 4``,
+levels, run with ``make test``) measures 95 node writes for 359
+counter-block write-backs, 0.26 a block against the limit of ``D - 1 = 4``,
 with W beats at 30.3% of the port's peak. While any rebuilt level could push a
-victim into any free entry, it measured 96 node writes for 359 write-backs
-(0.27 a block). The rebuilt nodes above level 1 now follow the clean-way rule
-and are dropped more often, so their paths are rebuilt more often. When every
-rebuilt node was dropped in a set full of dirty lines, the same test counted
-1,280 node writes for 320 write-backs, 4.00 a block.
+victim into any free entry, and the lowest one was dropped when none was
+free, it measured 96 node writes for 359 write-backs (0.27 a block). With the
+upper levels kept to the clean-way rule it measured 136 for 357 (0.38 a
+block). When every rebuilt node was dropped in a set full of dirty lines, the
+same test counted 1,280 node writes for 320 write-backs, 4.00 a block.
 
 Walks run side by side in all four slots, verify and update alike. The rules
 that keep them apart are the following.
@@ -640,8 +649,12 @@ Inserts
   also push a dirty victim out, into the walk's own eviction entry once that
   entry's write has its B (P3, see the metadata cache), which keeps the
   level-1 node of a write stream on chip after the first walk under it. Its
-  other rebuilt nodes follow the verify rule, so a walk pushes out at most
-  one victim and never needs an entry that another request holds. Before
+  other rebuilt nodes push a victim only into a free entry and are dropped
+  otherwise, so a walk never waits for an entry that another request holds.
+  With the verify rule for those nodes, the upper levels of a deep tree fell
+  out of the cache, every walk claimed the shared upper nodes, and
+  ``tree_wb_insert_before_b`` (seed 128, ``s = 34``) left writes waiting
+  over 20,000 cycles. Before
   inserts could push a victim, every walk of the stream found its set full of
   dirty MAC lines, dropped its level-1 node and rebuilt the whole path for the
   next counter block. Before the victim went into the walk's own entry, the
@@ -718,7 +731,7 @@ With the age order, the reservation of the oldest request and the held entry
 for the victim, the same runs (``make test``) measure the following. The
 reservation and the wait for the walk's own B cost ``random_region`` about 9%
 of its throughput. In ``tree_walk_race`` (seed 49, 4 KiB cache) the longest
-wait of a request for its walk was 4,430 cycles, with 23 walks and 113 launch
+wait of a request for its walk was 3,459 cycles, with 25 walks and 76 launch
 attempts ahead of it, well inside the specified bounds (767 and 25,520). The
 cycle count comes from a probe bound in for that run only. The walk and
 attempt counts are the ones that the progress checker
@@ -727,10 +740,10 @@ attempt counts are the ones that the progress checker
 =================================  ===================  ===================
 Test                               Figure               Before the change
 =================================  ===================  ===================
-``random_region`` (seed 51)        3.3% (489,018 cyc)   3.6% (446,570 cyc)
+``random_region`` (seed 51)        3.3% (486,918 cyc)   3.6% (446,570 cyc)
 ``r12`` (seed 23), hit p99         7 cycles (limit 6)   7 cycles
 ``latency`` (seed 24), p99         6 cycles             7 cycles
-``tree_write_stream`` (seed 121)   0.38 node writes a   0.27 node writes a
+``tree_write_stream`` (seed 121)   0.26 node writes a   0.27 node writes a
                                    block, W beats at    block, W beats at
                                    30.3% of the peak    30.3% of the peak
 =================================  ===================  ===================
