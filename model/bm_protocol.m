@@ -40,10 +40,18 @@ const
   INSERT_AFTER_B: true;
   UNIQUE_WRITE_IDS: true;
 
+  -- The age rule: requests that wait for a walk keep their age order, and
+  -- while the oldest waits at most WALK_SLOTS - 1 other walks start ahead of
+  -- it, apart from the update walks of its ancestors (INHERIT_AGE). Its
+  -- first probe pins the lowest ancestor on chip.
+  AGE_ORDER: true;
+  INHERIT_AGE: true;
+
   META_COUNT: 2 * PAGE_COUNT + LEVEL1_COUNT + 1;
   NODE1_BASE: 2 * PAGE_COUNT;
   NODE2: 2 * PAGE_COUNT + LEVEL1_COUNT;
   ROOT_LEVEL: 3;
+  AGE_MAX: META_COUNT;
   BLOCK_CODES: (MAJOR_MAX + 1) * (MINOR_MAX + 1) * (MINOR_MAX + 1);
   CLIENT_COUNT: 2 * READ_TRACKERS + 2 * WRITE_TRACKERS + 2;
   WRITE_COUNTER_BASE: 2 * READ_TRACKERS;
@@ -68,6 +76,7 @@ type
   WalkSlot: 0..WALK_SLOTS - 1;
   WalkCount: 0..WALK_SLOTS;
   Level: 0..ROOT_LEVEL;
+  Age: 0..AGE_MAX;
   Value: 0..1;
   Major: 0..MAJOR_MAX;
   Minor: 0..MINOR_MAX;
@@ -260,6 +269,11 @@ var
   node_writes2: WriteList2;
   write_owner1: WalkSlot;
   write_owner2: WalkSlot;
+
+  -- place in age order of each request that waits for its walk, 1 for the
+  -- oldest and 0 for none
+  age: array [Meta] of Age;
+  allowance: WalkCount;
 
   -- re-encryption sequencer
   seq_state: SeqState;
@@ -612,6 +626,43 @@ begin
   return c = t & c.major = major & c.minor = minor;
 end;
 
+-- age order
+
+function age_count(): Age;
+var n: Age;
+begin
+  n := 0;
+  for m: Meta do
+    if age[m] != 0 then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+procedure age_join(m: Meta);
+begin
+  if AGE_ORDER & age[m] = 0 then
+    age[m] := age_count() + 1;
+  endif;
+end;
+
+procedure age_leave(m: Meta);
+var place: Age;
+begin
+  place := age[m];
+  if place != 0 then
+    age[m] := 0;
+    for n: Meta do
+      if age[n] > place then age[n] := age[n] - 1; endif;
+    endfor;
+    if place = 1 then allowance := 0; endif;
+  endif;
+end;
+
+function oldest_waiting(): boolean;
+begin
+  return exists n: Meta do age[n] = 1 endexists;
+end;
+
 -- fill and replay
 
 procedure wake(m: Meta; outcome: ClientState);
@@ -654,6 +705,7 @@ procedure evict(v: Meta);
 begin
   if cache_state[v] = C_DIRTY then
     evict_state[v] := E_QUEUED;
+    if tree_line(v) then age_join(v); endif;
     if v < PAGE_COUNT then
       evict_block[v] := cache_block[v];
     elsif v < NODE1_BASE then
@@ -688,6 +740,7 @@ begin
     undefine evict_mac[m - PAGE_COUNT];
   endif;
   evict_state[m] := E_NONE;
+  age_leave(m);
   evict_freed();
 end;
 
@@ -906,7 +959,11 @@ begin
   undefine cache_mac;
   undefine cache_node1;
   if TREE_LEVELS = 2 then undefine cache_node2; endif;
-  for m: Meta do evict_wait[m] := false; endfor;
+  for m: Meta do
+    evict_wait[m] := false;
+    age[m] := 0;
+  endfor;
+  allowance := 0;
   for p: Page do verify_state[p] := V_IDLE; endfor;
 
   -- Running walks stop and wait only for their own reads and writes.
@@ -1062,6 +1119,7 @@ begin
     cache_state[m] := C_FILLING;
     if m < PAGE_COUNT then
       verify_state[m] := V_START;
+      age_join(m);
     endif;
     client[c] := N_WAIT;
   endif;
@@ -1305,7 +1363,11 @@ begin
   undefine evict_mac;
   undefine evict_node1;
   undefine evict_node2;
-  for m: Meta do evict_wait[m] := false; endfor;
+  for m: Meta do
+    evict_wait[m] := false;
+    age[m] := 0;
+  endfor;
+  allowance := 0;
   undefine walk;
   for w: WalkSlot do walk[w].state := W_IDLE; endfor;
   undefine claim1_walk;
@@ -1709,9 +1771,27 @@ begin
          endexists;
 end;
 
+-- an eviction entry of an ancestor of the oldest waiting request
+function inherits(t: Meta): boolean;
+begin
+  return INHERIT_AGE & evict_state[t] != E_NONE
+         & exists o: Meta do
+             age[o] = 1 & level_of(o) < level_of(t) & path_meta(o, level_of(t)) = t
+           endexists;
+end;
+
+function may_start(t: Meta): boolean;
+begin
+  return !AGE_ORDER | !oldest_waiting() | age[t] = 1 | inherits(t)
+         | allowance < WALK_SLOTS - 1;
+end;
+
 procedure open_walk(kind: WalkKind; t: Meta; top: Level);
 var w: WalkSlot;
 begin
+  if AGE_ORDER & oldest_waiting() & age[t] != 1 & !inherits(t) then
+    allowance := allowance + 1;
+  endif;
   w := 0;
   while walk[w].state != W_IDLE do w := w + 1; endwhile;
   walk[w].state := W_PROBED;
@@ -1725,9 +1805,14 @@ begin
   walk[w].write1 := false;
   walk[w].write2 := false;
   walk[w].patch := false;
-  walk[w].pin := false;
   walk[w].insert1 := false;
   walk[w].insert2 := false;
+
+  -- The oldest request pins its lowest ancestor on chip from its first probe,
+  -- so a lookup miss can't evict it between the probes and send the walk
+  -- round again. A verify walk keeps the pin to its end, an update walk to
+  -- its patch.
+  walk[w].pin := AGE_ORDER & age[t] = 1 & top < ROOT_LEVEL & present(path_meta(t, top));
 end;
 
 -- A walk that meets an outstanding line, or whose lowest ancestor on chip
@@ -1751,9 +1836,10 @@ end;
 
 procedure start_reads(w: WalkSlot);
 begin
-  if PIN_PATCHED_NODE & walk[w].kind = K_UPDATE & walk[w].top < ROOT_LEVEL then
+  if PIN_PATCHED_NODE & walk[w].kind = K_UPDATE & walk[w].top < ROOT_LEVEL & !walk[w].pin then
     walk[w].pin := present(path_meta(walk[w].target, walk[w].top));
   endif;
+  age_leave(walk[w].target);
   walk[w].read0 := walk[w].kind = K_VERIFY;
   walk[w].read1 := on_path(w, 1);
   walk[w].read2 := on_path(w, 2);
@@ -1762,7 +1848,7 @@ end;
 
 ruleset p: Page do
   rule "verify walk probe"
-    verify_state[p] = V_START & !failed & free_slot()
+    verify_state[p] = V_START & !failed & free_slot() & may_start(p)
   ==>
   var top: Level;
   begin
@@ -1778,8 +1864,8 @@ endruleset;
 
 ruleset t: Meta do
   rule "update walk probe"
-    waiting_for_walk(t) & !evict_wait[t] & !failed & free_slot()
-    & !(HIGHEST_FIRST & higher_waiting(t))
+    waiting_for_walk(t) & !evict_wait[t] & !failed & free_slot() & may_start(t)
+    & !(HIGHEST_FIRST & higher_waiting(t) & !(AGE_ORDER & (age[t] = 1 | inherits(t))))
   ==>
   var top: Level;
   begin
@@ -2506,6 +2592,29 @@ invariant "one write in flight per data line"
 
 invariant "tree consistent when quiet"
   attacked | failed | !tree_quiet() | tree_consistent();
+
+-- A request has started once its walk has its claims and has probed again.
+function unstarted(m: Meta): boolean;
+begin
+  if m < PAGE_COUNT & (verify_state[m] = V_START | verify_state[m] = V_WAIT) then
+    return true;
+  endif;
+  return waiting_for_walk(m)
+         | exists w: WalkSlot do
+             (walk[w].state = W_PROBED | walk[w].state = W_CLAIMED) & walk[w].target = m
+           endexists;
+end;
+
+invariant "age kept by every waiting request"
+  !AGE_ORDER | forall m: Meta do (age[m] != 0) = (tree_line(m) & unstarted(m)) endforall;
+
+ruleset m: Meta do
+  liveness "every waiting request starts its walk"
+    !unstarted(m);
+
+  liveness "every dirty line leaves the eviction buffer"
+    evict_state[m] = E_NONE;
+endruleset;
 
 -- scenarios that must stay reachable
 
