@@ -1847,6 +1847,7 @@ class bm_tb_tests;
   `include "bm_tb_tests_fail.svh"
   `include "bm_tb_tests_tree.svh"
   `include "bm_tb_tests_tree_wb.svh"
+  `include "bm_tb_tests_tree_age.svh"
   `include "bm_tb_tests_mode.svh"
   `include "bm_tb_tests_stream.svh"
 
@@ -1915,6 +1916,7 @@ class bm_tb_tests;
       "tree_wb_model_locked_entry": tree_wb_model_locked_entry();
       "tree_wb_model_reprobe": tree_wb_model_reprobe();
       "tree_wb_model_pin": tree_wb_model_pin();
+      "tree_age_inherit": tree_age_inherit();
       "tree_random": tree_random();
       "ctr_fill_error": fill_error(0);
       "walk_fill_error": fill_error(1);
