@@ -47,6 +47,11 @@ const
   AGE_ORDER: true;
   INHERIT_AGE: true;
 
+  -- An update walk's write-back leaves once its patch and node writes are
+  -- answered, and the insert of its lowest rebuilt node may then push a
+  -- dirty victim into the walk's own eviction entry after that write's B.
+  DIRTY_VICTIM: true;
+
   META_COUNT: 2 * PAGE_COUNT + LEVEL1_COUNT + 1;
   NODE1_BASE: 2 * PAGE_COUNT;
   NODE2: 2 * PAGE_COUNT + LEVEL1_COUNT;
@@ -197,6 +202,7 @@ type
     pin: boolean;
     insert1: boolean;
     insert2: boolean;
+    keep_entry: boolean;
   end;
 
   NodeWrite1: record
@@ -461,12 +467,18 @@ begin
   return n;
 end;
 
-function evicts_used(): 0..META_COUNT;
-var n: 0..META_COUNT;
+-- An update walk keeps its own entry after the write's B for its victim.
+function evicts_used(): 0..META_COUNT + WALK_SLOTS;
+var n: 0..META_COUNT + WALK_SLOTS;
 begin
   n := 0;
   for m: Meta do
     if evict_state[m] != E_NONE then n := n + 1; endif;
+  endfor;
+  for w: WalkSlot do
+    if walk[w].state = W_INSERT then
+      if walk[w].keep_entry then n := n + 1; endif;
+    endif;
   endfor;
   return n;
 end;
@@ -1748,10 +1760,12 @@ begin
   return exists w: WalkSlot do walk[w].state = W_IDLE endexists;
 end;
 
+-- An update walk whose write-back has left is done with its line.
 function walking(t: Meta): boolean;
 begin
   return exists w: WalkSlot do
            walk[w].state != W_IDLE & walk[w].state != W_ABORT
+           & !(DIRTY_VICTIM & walk[w].state = W_INSERT)
            & walk[w].kind = K_UPDATE & walk[w].target = t
          endexists;
 end;
@@ -1807,6 +1821,7 @@ begin
   walk[w].patch := false;
   walk[w].insert1 := false;
   walk[w].insert2 := false;
+  walk[w].keep_entry := false;
 
   -- The oldest request pins its lowest ancestor on chip from its first probe,
   -- so a lookup miss can't evict it between the probes and send the walk
@@ -1929,6 +1944,9 @@ procedure update_progress(w: WalkSlot);
 begin
   if walk[w].state = W_UPDATE & !walk[w].patch & !writes_owed(w) then
     walk[w].state := W_INSERT;
+    if DIRTY_VICTIM & walk[w].kind = K_UPDATE then
+      evict_state[walk[w].target] := E_INFLIGHT;
+    endif;
   endif;
 end;
 
@@ -2112,6 +2130,15 @@ endruleset;
 
 -- inserts
 
+-- the insert of an update walk's lowest rebuilt node, which may take a
+-- dirty way
+function lowest_insert(w: WalkSlot): boolean;
+begin
+  return DIRTY_VICTIM & walk[w].state = W_INSERT & walk[w].kind = K_UPDATE
+         & ((level_of(walk[w].target) = 0 & walk[w].insert1)
+            | (level_of(walk[w].target) = 1 & !walk[w].insert1 & walk[w].insert2));
+end;
+
 function insert_ready(w: WalkSlot): boolean;
 begin
   return (walk[w].state = W_INSERT | (!INSERT_AFTER_B & walk[w].state = W_UPDATE))
@@ -2157,12 +2184,28 @@ ruleset w: WalkSlot do
     insert(w);
   endrule;
 
+  -- The lowest insert of an update walk waits for a dirty way rather than
+  -- being dropped, unless every way is pinned.
   rule "walk insert dropped"
     insert_ready(w) & ways_used() = CACHE_WAYS
+    & !(lowest_insert(w)
+        & exists v: Meta do cache_state[v] = C_DIRTY & !pinned(v) & !node2_fixed(v) endexists)
   ==>
   begin
     skip_insert(w);
   endrule;
+
+  ruleset v: Meta do
+    rule "walk insert over a dirty way"
+      insert_ready(w) & lowest_insert(w) & walk[w].keep_entry & ways_used() = CACHE_WAYS
+      & cache_state[v] = C_DIRTY & !pinned(v) & !replaying(v) & !node2_fixed(v)
+    ==>
+    begin
+      walk[w].keep_entry := false;
+      evict(v);
+      insert(w);
+    endrule;
+  endruleset;
 
   ruleset v: Meta do
     rule "walk insert over a clean way"
@@ -2181,13 +2224,18 @@ ruleset w: WalkSlot do
   var t: Meta;
   begin
     t := walk[w].target;
-    if walk[w].kind = K_UPDATE then
+    if walk[w].kind = K_UPDATE & !DIRTY_VICTIM then
       if !evict_held(t) then
         error "walked entry left the eviction buffer";
       endif;
       evict_state[t] := E_INFLIGHT;
     endif;
-    free_walk(w);
+    if walk[w].kind = K_UPDATE & walk[w].keep_entry then
+      free_walk(w);
+      evict_freed();
+    else
+      free_walk(w);
+    endif;
   endrule;
 
   rule "walk abort end"
@@ -2494,7 +2542,17 @@ ruleset m: Meta; keep: boolean do
       undefine evict_node2;
     endif;
     evict_state[m] := E_NONE;
-    evict_freed();
+    if exists w: WalkSlot do
+         lowest_insert(w) & !walk[w].keep_entry & walk[w].target = m
+       endexists then
+      for w: WalkSlot do
+        if lowest_insert(w) & !walk[w].keep_entry then
+          if walk[w].target = m then walk[w].keep_entry := true; endif;
+        endif;
+      endfor;
+    else
+      evict_freed();
+    endif;
   endrule;
 endruleset;
 
@@ -2645,6 +2703,10 @@ cover "walk waits for an outstanding line"
 
 cover "walk starts over after its claims"
   exists w: WalkSlot do walk[w].state = W_CLAIMED endexists;
+
+cover "update walk keeps its entry for a dirty victim"
+  !DIRTY_VICTIM | PAGE_COUNT = 1
+  | exists w: WalkSlot do walk[w].state = W_INSERT & walk[w].keep_entry endexists;
 
 cover "engine in fail state"
   failed;

@@ -9,10 +9,11 @@ MODEL_TIMEOUT ?= 300
 # The message-level model runs at four sizes, because the full model does not
 # finish within five minutes. The request run keeps reads, partial writes and
 # the attacker over one tree level, one walk slot and one page. The tree run
-# keeps two tree levels and two walk slots, with full writes only and no
-# attacker. The replay run adds node replay to it with one walk slot. The age
-# run keeps one tree level, one walk slot and full writes over two pages with
-# no attacker, so that the oldest request lets no other walk ahead. The split
+# keeps two tree levels and two walk slots, with full writes only, no
+# attacker and no dirty victims for update walks' inserts. The replay run
+# adds node replay to it with one walk slot. The age run keeps one tree
+# level, one walk slot, dirty victims and full writes over two pages with no
+# attacker, so that the oldest request lets no other walk ahead. The split
 # tree puts each page under its own level-1 node and is used only for a
 # counterexample.
 MODEL_REQUEST := -e 's/^  TREE_LEVELS: 2;/  TREE_LEVELS: 1;/' \
@@ -22,9 +23,11 @@ MODEL_REQUEST := -e 's/^  TREE_LEVELS: 2;/  TREE_LEVELS: 1;/' \
 MODEL_WRITES := -e 's/^  READS: true;/  READS: false;/' \
                 -e 's/^  PARTIAL_WRITES: true;/  PARTIAL_WRITES: false;/' \
                 -e 's/^  ATTACK_LINES: true;/  ATTACK_LINES: false;/'
-MODEL_TREE := $(MODEL_WRITES) -e 's/^  ATTACK_BUDGET: 1;/  ATTACK_BUDGET: 0;/'
-MODEL_REPLAY := $(MODEL_WRITES) -e 's/^  WALK_SLOTS: 2;/  WALK_SLOTS: 1;/'
-MODEL_AGE := $(MODEL_TREE) \
+MODEL_NO_VICTIM := -e 's/^  DIRTY_VICTIM: true;/  DIRTY_VICTIM: false;/'
+MODEL_QUIET := $(MODEL_WRITES) -e 's/^  ATTACK_BUDGET: 1;/  ATTACK_BUDGET: 0;/'
+MODEL_TREE := $(MODEL_QUIET) $(MODEL_NO_VICTIM)
+MODEL_REPLAY := $(MODEL_WRITES) $(MODEL_NO_VICTIM) -e 's/^  WALK_SLOTS: 2;/  WALK_SLOTS: 1;/'
+MODEL_AGE := $(MODEL_QUIET) \
              -e 's/^  TREE_LEVELS: 2;/  TREE_LEVELS: 1;/' \
              -e 's/^  WALK_SLOTS: 2;/  WALK_SLOTS: 1;/'
 MODEL_SPLIT := -e 's/^  LEVEL1_COUNT: 1;/  LEVEL1_COUNT: 2;/'
@@ -63,10 +66,12 @@ $(MODEL_BUILD)/bm_protocol_request.m: $(MODEL_DIR)/bm_protocol.m | $(MODEL_BUILD
 $(MODEL_BUILD)/bm_protocol_tree.m: $(MODEL_DIR)/bm_protocol.m | $(MODEL_BUILD)
 	sed $(MODEL_TREE) $< > $@
 	grep -q '^  ATTACK_BUDGET: 0;' $@
+	grep -q '^  DIRTY_VICTIM: false;' $@
 
 $(MODEL_BUILD)/bm_protocol_replay.m: $(MODEL_DIR)/bm_protocol.m | $(MODEL_BUILD)
 	sed $(MODEL_REPLAY) $< > $@
 	grep -q '^  ATTACK_LINES: false;' $@
+	grep -q '^  DIRTY_VICTIM: false;' $@
 	grep -q '^  WALK_SLOTS: 1;' $@
 
 $(MODEL_BUILD)/bm_protocol_age.m: $(MODEL_DIR)/bm_protocol.m | $(MODEL_BUILD)
