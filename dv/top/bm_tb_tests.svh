@@ -1908,6 +1908,7 @@ class bm_tb_tests;
   `include "bm_tb_tests_tree.svh"
   `include "bm_tb_tests_tree_wb.svh"
   `include "bm_tb_tests_tree_progress.svh"
+  `include "bm_tb_tests_tree_age.svh"
   `include "bm_tb_tests_mode.svh"
   `include "bm_tb_tests_stream.svh"
 
@@ -1976,6 +1977,7 @@ class bm_tb_tests;
       "tree_wb_model_locked_entry": tree_wb_model_locked_entry();
       "tree_wb_model_reprobe": tree_wb_model_reprobe();
       "tree_wb_model_pin": tree_wb_model_pin();
+      "tree_age_inherit": tree_age_inherit();
       "tree_random": tree_random();
       "tree_progress_oldest_update": tree_progress_oldest("tree_progress_oldest_update", 0);
       "tree_progress_oldest_verify": tree_progress_oldest("tree_progress_oldest_verify", 1);
