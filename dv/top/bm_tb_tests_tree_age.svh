@@ -7,7 +7,7 @@
   // 32 cycles (a node's four beats, the multiplier free one cycle in eight) and D - 1 inserts of
   // four rows. A launch attempt is two probes and a claim, which we count as 8 cycles. The held
   // walks add their holds once each, because a hold delays only the walk that reads or writes the
-  // held line. At D = 5 this gives 768 * 724 + 25,520 * 8 = 760,192 cycles plus the holds.
+  // held line. At D = 5 this gives 768 * 724 + 38,048 * 8 = 860,416 cycles plus the holds.
   function int unsigned age_limit(int unsigned held);
     int unsigned d = cfg.depth();
     int unsigned slots = 4;
@@ -15,7 +15,7 @@
     int unsigned entries = 8;
     int unsigned inherited = (d - 1) * (d + 2 * slots - 2);
     int unsigned walks = requesters * (slots + inherited) - 1;
-    int unsigned attempts = (walks + 1) + requesters * (2 * walks + slots + entries + 1);
+    int unsigned attempts = (walks + 1) + requesters * (3 * walks + slots + entries + requesters + 1);
     int unsigned walk_cycles = 3 * 140 + (2 * d - 1) * 32 + (d - 1) * 4;
     return (walks + 1) * walk_cycles + attempts * 8 + held;
   endfunction

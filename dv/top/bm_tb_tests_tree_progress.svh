@@ -25,7 +25,7 @@
 
   function longint unsigned attempts_bound();
     longint unsigned w = walks_bound();
-    return (w + 1) + SPEC_REQUESTERS * (2 * w + SPEC_WALK_SLOTS + SPEC_EVICT_ENTRIES + 1);
+    return (w + 1) + SPEC_REQUESTERS * (3 * w + SPEC_WALK_SLOTS + SPEC_EVICT_ENTRIES + SPEC_REQUESTERS + 1);
   endfunction
 
   // Round trips of the memory model at its worst latency, backpressure taken at its mean

@@ -216,7 +216,7 @@
     longint unsigned entries = 8;
     longint unsigned inherited = (depth - 1) * (depth + 2 * slots - 2);
     longint unsigned walks = requesters * (slots + inherited) - 1;
-    longint unsigned attempts = (walks + 1) + requesters * (2 * walks + slots + entries + 1);
+    longint unsigned attempts = (walks + 1) + requesters * (3 * walks + slots + entries + requesters + 1);
     longint unsigned round_trip = longint'(env.mem.latency_max) + 4;
     longint unsigned walk_time = 3 * round_trip + 64'(read_hold) + 2 * 64'(write_hold) + 64;
     longint unsigned limit = (walks + 1) * walk_time + attempts * 64 + 2 * round_trip;
@@ -547,7 +547,7 @@
     int unsigned levels = cfg.depth();
     int unsigned inherited = (levels - 1) * (levels + 2 * slots - 2);
     int unsigned walks = requesters * (slots + inherited) - 1;
-    int unsigned attempts = walks + 1 + requesters * (2 * walks + slots + entries + 1);
+    int unsigned attempts = walks + 1 + requesters * (3 * walks + slots + entries + requesters + 1);
     int unsigned walk_cycles = 3 * 140 + read_hold + 2 * write_hold + 200;
     return attempts * 64 + (walks + 1) * walk_cycles;
   endfunction
