@@ -627,3 +627,159 @@ design or the testbench was at fault.
        first fail cycle, the slowest of them after its own downstream
        write.
      - ``tree_wb_fail_mid_update``
+
+Review of the progress rules for tree walks
+-------------------------------------------
+
+Before the age order was built, the rules were reviewed with P1 to P5 below.
+Once the specification's "Progress of walks" was written, a second reviewer
+who had only the requirements, the plan and the changed tree section worked
+P1 to P5 through it again, together with three requests under one off-chip
+node while a fourth walk holds their ancestor, a full eviction buffer of
+siblings, and the fail state and a reset with node writes held. Q1 to Q9 are
+that reviewer's findings. The reviewer recomputed the bounds and found them
+consistent with their premises, and Q4 and Q2 showed two premises that did
+not hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - Dirty counter block c is the oldest waiting request, and its dirty
+       parent N1 is then evicted and is outstanding on c's path. N1's update
+       walk is newer and needs claims or the last slot that the reservation
+       keeps for c, so c waits for N1's B, N1 for its walk and the walk for
+       c. A verify miss whose ancestor is evicted while it waits hangs the
+       same way.
+     - high
+     - An update request for a node on the oldest request's path inherits
+       its age (rule 2): the reservation does not hold it back and the
+       cache offers it first.
+     - ``tree_progress_oldest_update`` (seed 155 and the verify variant
+       ``tree_progress_oldest_verify`` are listed: the stimulus does not
+       make the request the oldest), ``tree_age_inherit``, the tree progress
+       checker
+   * - P2
+     - An update walk's insert waits for its own line's eviction entry, but
+       that line's write-back is queued behind an older entry whose walk
+       needs the claims the inserting walk holds.
+     - high
+     - An entry whose write is allowed never waits behind one that waits
+       for its walk, an engine AW leaves only with its W beats ready, and
+       the insert waits in the tree engine, not in the cache's decision
+       stage or tree port (rule 6).
+     - ``tree_progress_insert_wait``, ``tree_wb_insert_before_b``
+   * - P3
+     - Eight dirty siblings under off-chip N1 with N2 off chip too. The
+       first walk's N1 insert takes the walk's own entry, and its N2 insert
+       needs a second entry that never frees while the walk holds the claims
+       the siblings need.
+     - high
+     - The lowest rebuilt node pushes its dirty victim only into the walk's
+       own entry, held for it after that line's B. Upper rebuilt nodes push
+       a victim only into an entry that is free at that moment and are
+       dropped otherwise, so no insert waits for an entry another request
+       holds (rule 5). The reviewed rule kept them to clean ways, which let
+       the upper levels of a deep tree fall out of the cache and made every
+       walk claim the shared upper nodes.
+     - ``tree_progress_siblings`` (0.5 node reads and writes a block at
+       depth 5, 0.875 at depth 8), ``tree_wb_dirty_parent_in_evict``,
+       ``tree_write_stream``
+   * - P4
+     - fail_i rises while an insert waits for its line's B and that write is
+       withdrawn or its entry dropped, so the walk, the abort and the
+       upstream writes never end.
+     - high
+     - The fail state clears every waiting state, age and reservation in
+       its first cycle, a drop or withdrawal ends an insert waiting on the
+       entry, and no insert is issued in the fail state (rule 7).
+     - ``tree_progress_fail_insert``, ``tree_wb_fail_mid_update``
+   * - P5
+     - In a 4 KiB cache a miss that is not a walk evicts the oldest verify
+       request's clean ancestor between its two probes, again and again.
+     - medium
+     - The oldest request's first probe pins the ancestor it finds (rule 3),
+       and the checker counts launch attempts as well as walks.
+     - ``tree_progress_pin``, the tree progress checker
+   * - Q1
+     - Pins do not nest: a failed attempt of the oldest request releases its
+       first-probe pin on node N2 while an update walk still relies on its
+       own pin of N2, N2 is dropped and the walk's patch misses.
+     - high
+     - none needed as built: every pin is a register of its own holder (a
+       walk slot), and a release clears only that register. The pin checker
+       asserts that a pinned node answers every probe until its holder
+       releases it.
+     - ``tree_wb_model_reprobe``, ``tree_wb_model_pin`` (tree pin checker)
+   * - Q2
+     - The oldest request O is an update request and a lookup takes its
+       line back from the eviction buffer. The next request X becomes O
+       while its own attempt runs without a pin, its second probe disagrees
+       and it is handed back. With no walk running and no node entry
+       freeing, no retry event comes and X's read is never answered.
+     - high
+     - A take-back is a withdrawal, and another request becoming O is a
+       retry event (rule 4), counted in the attempt bound.
+     - the tree progress checker in every top-level test; no test brings
+       the sequence about
+   * - Q3
+     - A reset of the block alone while memory holds its writes: a stale B
+       is taken for a new write with the same ID, and old writes land in the
+       new session.
+     - high
+     - The block may be reset in traffic only together with both AXI
+       neighbours, and the specification now says what writes cut off by
+       the reset may leave in memory and why the new session, with a zero
+       root and a key pair never used before, takes none of it (S1).
+     - ``tree_wb_reset_mid_update``
+   * - Q4
+     - Inheriting O's age with a tie-break by requester lets an heir become
+       O and restart the reservation's allowance, so more than
+       ``WALK_SLOTS - 1`` younger walks start ahead of a request and the
+       walk bound does not hold.
+     - medium
+     - An heir keeps its own place in the age order and never becomes O by
+       inheriting, and the allowance does not restart for it (rule 2). The
+       RTL already kept its age.
+     - the tree progress checker
+   * - Q5
+     - The fail state drops an entry whose AW has left, so its remaining W
+       beats never come and every later pass-through write waits behind it.
+     - medium
+     - Only a write whose AW has not left is withdrawn. One whose AW has
+       left sends its beats and ends at its B (rule 7 and the fail state).
+     - ``tree_wb_fail_mid_update``, ``fail_withdraws_writebacks``
+   * - Q6
+     - The verify-walk and update-walk paragraphs gave insert rules of
+       their own that contradicted rule 5.
+     - medium
+     - The insert rules are stated once, in rule 5, and the paragraphs
+       refer to it.
+     - specification only
+   * - Q7
+     - An insert finds every way of its set held for fills whose walks wait
+       for the inserting walk. If it waited for a way, nothing would move.
+     - medium
+     - A way held for a fill or pinned is never taken, and an insert that
+       finds no way it may take is dropped at once (rule 5).
+     - ``tree_progress_siblings``, ``tree_wb_dirty_parent_in_evict``
+   * - Q8
+     - The per-block node traffic of eight dirty siblings assumed the
+       level-1 node stays on chip, but a later patch can make it dirty and
+       an eviction then sends the path through memory again.
+     - low
+     - The specification states when the figure holds and what happens
+       otherwise.
+     - ``tree_progress_siblings``
+   * - Q9
+     - Requests handed back by the reservation wait for the next release
+       after O starts, with slots standing idle.
+     - low
+     - O starting is a retry event (Q2).
+     - ``random_region`` figure
