@@ -517,6 +517,11 @@
     return tree_view.get_line(line, dirty, data);
   endfunction
 
+  function bit read_out(line_t line);
+    foreach (env.mem.reads[i]) if (line_of(env.mem.reads[i].addr) == line) return 1;
+    return 0;
+  endfunction
+
   // A line valid on chip and in the eviction buffer at once, sampled every cycle until stop
   int unsigned two_owners;
   int unsigned sequence_seen;
@@ -531,26 +536,6 @@
       end
     end
   endtask
-
-  // Progress limit of a test, from the bounds in the specification's "Progress of walks".
-  // While a request waits, at most W walks start ahead of it and at most A launch attempts are
-  // made, for four slots, 16 requesters and 8 eviction entries. We give each attempt 64 cycles
-  // (two cache round trips, measured at 33 cycles for a whole launch in the architecture notes)
-  // and each walk, taken one after another, its three memory round trips at the memory model's
-  // longest latency of 140 cycles plus the holds the test sets on a node read and on two writes,
-  // and 200 cycles for its hashes and cache operations (update walks were measured at up to 464
-  // cycles with 110-cycle memory). The request's own walk is one more.
-  function int unsigned walk_progress_limit(int unsigned read_hold, int unsigned write_hold);
-    int unsigned slots = 4;
-    int unsigned requesters = 16;
-    int unsigned entries = 8;
-    int unsigned levels = cfg.depth();
-    int unsigned inherited = (levels - 1) * (levels + 2 * slots - 2);
-    int unsigned walks = requesters * (slots + inherited) - 1;
-    int unsigned attempts = walks + 1 + requesters * (3 * walks + slots + entries + requesters + 1);
-    int unsigned walk_cycles = 3 * 140 + read_hold + 2 * write_hold + 200;
-    return attempts * 64 + (walks + 1) * walk_cycles;
-  endfunction
 
   // Two metadata lines can share a set when their low four address bits match, because the set is
   // given by the low four bits at 4 KiB and by the low six at 16 KiB
