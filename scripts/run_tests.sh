@@ -164,7 +164,7 @@ elif [[ $top_present -eq 1 ]]; then
   top_build=${#job_ids[@]}
   add_job "" "$build/top/verilator.log" "" env BUILD_THREADS="$(nproc)" \
     scripts/verilator_run.sh --build-only "$build/top/verilator" tb_top 1 dv/top/tb.f "${c_files[@]}" \
-    -- "${coverage_build[@]}" "${cover_list[@]}"
+    -- --x-initial unique "${coverage_build[@]}" "${cover_list[@]}"
   while read -r test seed overrides; do
     [[ -z $test || $test == \#* ]] && continue
     id=top/$test:verilator:$seed
@@ -175,7 +175,8 @@ elif [[ $top_present -eq 1 ]]; then
       add_broken "$id" "$log" "dv/top/verilator_tests.txt takes plusargs only ($overrides)"
     else
       add_job "$id" "$log" "$top_build" \
-        "$build/top/verilator/Vtb_top" +verilator+seed+"$seed" +SEED="$seed" +TEST="$test" \
+        "$build/top/verilator/Vtb_top" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+        +SEED="$seed" +TEST="$test" \
         "${plusargs[@]}" "$(coverage_file "top/$test:$seed")"
     fi
   done <dv/top/verilator_tests.txt

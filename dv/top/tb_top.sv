@@ -171,9 +171,19 @@ module tb_top #(
     string name;
     int unsigned seed;
 
-    // Hold reset before anything else runs
-    clock_if.rst_n = 0;
+    // Hold reset before anything else runs. It starts high and falls at once, so that every
+    // asynchronous reset sees an edge whatever the registers' random start values are. The
+    // synchronizer's register may start low and would then pass no edge on, so its output is
+    // held high until reset falls.
+`ifndef BM_GATE_LEVEL
+    force u_dut.rst_n = 1'b1;
+`endif
+    clock_if.rst_n = 1;
     key_if.fail = 0;
+    #1 clock_if.rst_n = 0;
+`ifndef BM_GATE_LEVEL
+    release u_dut.rst_n;
+`endif
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     if ($value$plusargs("SEED=%d", seed)) process::self().srandom(seed);
     $display("test %s, META_CACHE_KB %0d, NUM_READ_TRACKERS %0d", name, META_CACHE_KB,
