@@ -1849,6 +1849,7 @@ class bm_tb_tests;
   `include "bm_tb_tests_tree_wb.svh"
   `include "bm_tb_tests_mode.svh"
   `include "bm_tb_tests_stream.svh"
+  `include "bm_tb_tests_cover.svh"
 
   task run(string name);
     int unsigned log2;
@@ -1886,6 +1887,10 @@ class bm_tb_tests;
       "wipe_buffers_fail": wipe_buffers_fail();
       "fail_partial_writes": fail_partial_writes();
       "partial_write_errors": partial_write_errors();
+      "fail_write_states": fail_write_states();
+      "fail_mode_change": fail_mode_change();
+      "fault_release_capture": fault_release_capture();
+      "reenc_zero_held": reenc_zero_held();
       "idle": idle();
       "aes_duty": aes_duty();
       "tree_depth": tree_depth();
