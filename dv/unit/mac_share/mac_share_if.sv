@@ -10,6 +10,7 @@ interface mac_share_if (
   localparam int unsigned NUM_SOURCES = 3;
 
   int unsigned cycle;
+  int unsigned gate_closed_after_result;
   logic rst_n;
 
   logic key_load;

@@ -692,6 +692,17 @@ package mac_share_tb_pkg;
         drain();
       end
 
+      // Lone checks with nothing else in the engine, whose clock gate then closes at once
+      repeat (4) begin
+        traffic(0, 1'b0, 1, 0);
+        drain();
+        wait_cycles(30);
+      end
+      log.check(GROUP_CHECK, vif.gate_closed_after_result > 0, $sformatf(
+                "engine clock gate closed right after a check result %0d times",
+                vif.gate_closed_after_result
+                ));
+
       for (int s = 0; s < NUM_SOURCES; s++) begin
         string counts = "";
         int unsigned missing = 0;

@@ -17,6 +17,16 @@ module tb_mac_share;
   initial bus.cycle = 0;
   always @(posedge clk) bus.cycle <= bus.cycle + 1;
 
+  // Cycles in which the engine's clock gate is closed right after a check result, sampled at
+  // the falling edge
+  logic result_valid_q;
+
+  initial bus.gate_closed_after_result = 0;
+  always @(negedge clk) begin
+    result_valid_q <= bus.result_valid;
+    if (result_valid_q && !u_engine.clock_enable) bus.gate_closed_after_result++;
+  end
+
   // Engine side of the share
   logic chk_mac_open_valid;
   chk_slot_t chk_mac_open_slot;
