@@ -71,7 +71,8 @@ synth:
 	$(SYNTH_RUN) bm_top rtl/bm_top.f $(BUILD)/synth
 
 # Proof runs of make formal as job:task, longest first, two at a time
-FORMAL_RUNS := bm_req_tracker_full:bmc bm_req_tracker_full:progress_short \
+FORMAL_RUNS := bm_req_tracker_full:answered bm_req_tracker_full:bmc \
+  bm_req_tracker_full:progress_short \
   bm_req_tracker_full:order_bmc bm_meta_merge:prove bm_meta_mshr:prove \
   bm_req_tracker:order bm_meta_merge:cover bm_meta_mshr:cover bm_req_tracker:prove
 FORMAL_JOBS ?= 2

@@ -879,11 +879,13 @@ module bm_req_tracker_full_props
     assume (s_axi_awsize_i == AXI_SIZE_W'(4));
     assume (s_axi_arburst_i == AXI_BURST_INCR);
     assume (s_axi_awburst_i == AXI_BURST_INCR);
-    assume (4'(requests_q) + 4'(s_axi_arvalid_i) + 4'(s_axi_awvalid_i) <= 4'(REQUEST_LIMIT));
     assume (ctrl_trk_accept_i);
     assume (s_axi_wstrb_i == '1 || s_axi_wstrb_i == AXI_STRB_W'(16'h00ff));
+`ifndef ANY_TIME
+    assume (4'(requests_q) + 4'(s_axi_arvalid_i) + 4'(s_axi_awvalid_i) <= 4'(REQUEST_LIMIT));
     assume (!s_axi_arvalid_i || ar_hold_q || window_open);
     assume (!s_axi_awvalid_i || aw_hold_q || window_open);
+`endif
 
     // a four-beat write covers its line
     assume (!s_axi_wvalid_i || w_len_q[0] != 2'd3 || s_axi_wstrb_i == '1);
@@ -905,8 +907,17 @@ module bm_req_tracker_full_props
     assume (s_axi_arlen_i == '0);
     assume (s_axi_awlen_i == '0);
 `endif
+`ifdef ANSWERED_READ
+    // a write of line A in the first cycle and a read of it in the second
+    assume (s_axi_awvalid_i == (aw_hold_q || window_q == 4'd0));
+    assume (s_axi_arvalid_i == (ar_hold_q || window_q == 4'd1));
+    assume (aw_line == LINE_A);
+    assume (ar_line == LINE_A);
+`endif
   end
 
+  // The unbounded tasks leave out the response-time checks
+`ifndef ORDER_ONLY
   // Progress: the oldest open read and write of each ID are answered within the bound of its kind
   localparam int unsigned READ_BOUND = `READ_BOUND;
   localparam int unsigned PASS_READ_BOUND = `PASS_READ_BOUND;
@@ -1010,6 +1021,7 @@ module bm_req_tracker_full_props
   end
 `endif
 `endif
+`endif
 
   // Properties
 
@@ -1088,6 +1100,25 @@ module bm_req_tracker_full_props
     end
   end
 
+  // Reads accepted behind a pending write to their line
+  logic [N-1:0] read_behind_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_behind_write_q <= '0;
+    end else if (ar_fire) begin
+      read_behind_write_q[rd_alloc_slot] <= alloc_read_waits != '0;
+    end
+  end
+
+`ifdef ANSWERED_READ
+  // The answer of a read that waited behind a write, alone, so that the trace is the only target
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      cover (r_last_fire && s_axi_rresp == AXI_RESP_OKAY && read_behind_write_q[r_finished_slot]);
+    end
+  end
+`else
   // Reachability of the interesting cases
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -1101,6 +1132,7 @@ module bm_req_tracker_full_props
              && read_behind_increment_q[r_finished_slot]);
     end
   end
+`endif
 
   logic unused_outputs;
   assign unused_outputs = ^{s_axi_bresp, s_axi_rdata, s_axi_rresp, trk_ctrl_idle, trk_mac_mask,
