@@ -890,7 +890,11 @@ task reenc_counter_block_tampered();
   default_latency();
   note_page(page);
 
-  // A read of the page that has its counter and whose data the memory holds back
+  // A read of the page that has its counter and whose data the memory holds back. The
+  // overflowing write waits behind it until the counter block has been pushed out, which takes
+  // up to the read's hold of 40,000 cycles, so the response limit is that hold plus 10,000
+  // cycles for the fault and the release of the page.
+  env.set_progress_limit(50_000);
   send(read_line(reader, 1));
   while (env.mem.hold_reads(reader, 40_000) == 0 && waited++ < 1000) env.wait_cycles(1);
   env.check(waited < 1000, "read held", "data read of the page held in memory");
