@@ -276,22 +276,16 @@ cycle are registered separately and combined in the request's first cycle in
 the stage, because a forward flag computed from the decision in the load
 cycle was the latest path of the cache.
 
-Synthesized alone with the synthesis script at the slow corner
-(``tools/synth.sh bm_meta_cache``, which ``make synth-units`` runs), the
-cache has 50,969 cells, 12,563 of them registers, and 4 ps of setup slack at
-2,780 ps. The latest path runs from the decision stage's request register to
-the stage's client register. Synthesis trades any spare time for area, so the
-slack it reports stays close to zero whichever path is shortened. Before the
-age order and the held victim entry the cache had 50,787 cells and 15 ps, and
-against a 2,680 ps clock it met timing with 20 ps to spare, as did the tree
-engine (44,484 cells, 0 ps at 2,780 ps) with 21 ps. The tree engine now has
-48,422 cells, 9,798 of them registers (the launcher 7,400 and 1,330), and
-64 ps of slack at 2,780 ps, with its latest path from the configuration into
-the oldest request's path lines. The path from the eviction buffer's
-offer to the launcher's take crosses the two units. ``make synth`` times it
-with the whole block, which meets 2,780 ps with 4 ps to spare (336,033 cells),
-its latest path lying in the request tracker. Replays and installs do not read it, because
-they act on the way their miss register already holds. Beside each tag the
+In its layout at 2,777 ps (``make pnr-bm_meta_cache``) the cache has 60,561
+cells and meets setup at the slow corner with 483 ps to spare, and the tree
+engine (``make pnr-bm_tree_engine``) has 57,775 cells and 428 ps. The path
+from the eviction buffer's offer to the launcher's take crosses the two
+units, so ``make synth`` times it with the whole block: there the cache has
+49,187 cells, the tree engine 46,350 (9,799 registers), and the block meets
+2,777 ps with 28 ps to spare, its latest path lying in the request tracker.
+
+Replays and installs do not read the tag RAM, because they act on the way
+their miss register already holds. Beside each tag the
 row holds the tree level of a node (4 bits), which the eviction of a dirty
 node needs for its update request. The flush has to clear every line in one
 cycle, so the valid bits stay in flops, and so do the small per-set arrays
