@@ -287,16 +287,16 @@ Metadata address map
 Let ``o`` be the byte offset of an address in the region (address minus
 ``B``) and ``p = o >> 12`` its page. All addresses below are byte addresses.
 
-=============================  =============================================
-Item                           Address
-=============================  =============================================
-MAC line of offset ``o``       ``META_BASE + (o >> 9) * 64``, tag slot
-                               ``(o >> 6) & 7``
-counter block of page ``p``    ``META_BASE + S/8 + p * 64``
-first node of tree level ``k`` ``T_k = META_BASE + S/8 + S/64 + sum of the
-                               sizes of levels 1 to k-1``
-node ``n`` of level ``k``      ``T_k + n * 64``
-=============================  =============================================
+================================  =============================================
+Item                              Address
+================================  =============================================
+MAC line of offset ``o``          ``META_BASE + (o >> 9) * 64``, tag slot
+                                  ``(o >> 6) & 7``
+counter block of page ``p``       ``META_BASE + S/8 + p * 64``
+first node of tree level ``k``    ``T_k = META_BASE + S/8 + S/64 + sum of the
+                                  sizes of levels 1 to k-1``
+node ``n`` of level ``k``         ``T_k + n * 64``
+================================  =============================================
 
 Level ``k`` (1 to ``D - 1``) holds ``S >> (12 + 3k)`` nodes of 64 bytes. Node
 ``n`` of level ``k`` is the parent of nodes ``8n`` to ``8n + 7`` of level
@@ -517,7 +517,7 @@ Bounds
 Let ``S = WALK_SLOTS``, ``N = 16`` the requesters, ``E = 8`` the eviction
 entries, ``D`` the tree depth and
 
-.. code-block:: none
+::
 
    I = (D - 1) * (D + 2S - 2)
 
@@ -534,7 +534,7 @@ that were older than R when it began, and each of them starts at most
 ``S - 1`` allowed and ``I`` inherited walks ahead of R, plus its own. The
 walks started while R waits are therefore at most
 
-.. code-block:: none
+::
 
    W = N * (S + I) - 1
 
@@ -545,7 +545,7 @@ waits are at most ``S + W`` walk releases, ``E + W`` freed node entries and
 than R being withdrawn). Each event offers at most ``N`` requests again. The
 launch attempts made while R waits, R's own included, are therefore at most
 
-.. code-block:: none
+::
 
    A = (W + 1) + N * (3W + S + E + N + 1)
 
