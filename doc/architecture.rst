@@ -363,8 +363,9 @@ and ``tree_cache_update_prefer_i`` name the requests to offer first. The tree en
 pulse on ``tree_cache_verify_pass_i`` (with the miss register on
 ``tree_cache_verify_pass_mshr_i``) or ``tree_cache_update_pass_i`` (with the
 entry on ``tree_cache_update_pass_entry_i``), and pulses
-``tree_cache_walk_release_i`` whenever a slot releases its claims. Every
-request handed back is offered again after either pulse. The outstanding bit
+``tree_cache_walk_release_i`` whenever a slot releases its claims or another
+request becomes the oldest. Every request handed back is offered again after
+either pulse. The outstanding bit
 is taken when the probe is decided, a few cycles before its answer, so a walk
 counts the pulses from the cycle its probe is accepted. Node writes of the
 tree engine use downstream write indices 0 to 7 only. For the top-level
@@ -611,9 +612,13 @@ Outstanding lines
   outstanding line. A walk whose first probe meets one takes no slot, claim or
   pin. Every attempt that fails (an outstanding line, a claim that collides,
   or a second probe that disagrees) hands the request back to the cache, which
-  offers it again once a node's eviction entry frees or a slot releases its
-  claims. Such an event that falls inside the attempt counts, so the request
-  is then tried again at once. Among eviction entries waiting for their
+  offers it again once a node's eviction entry frees, a slot releases its
+  claims or another request becomes the oldest. The last matters when the
+  oldest request starts or is taken back while the next one is in its own
+  attempt without a pin: that attempt may fail with no walk running and no
+  entry freeing, and nothing else would offer it again. Such an event that
+  falls inside the attempt counts, so the request is then tried again at
+  once. Among eviction entries waiting for their
   walks, the one highest in the tree starts first, so a dirty node in the
   buffer never waits for its own dirty child's walk (T2). A walk's own node
   writes are covered by its claims.

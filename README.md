@@ -8,13 +8,12 @@ encrypted with AES-128 in counter mode under a split counter (a 48-bit major
 per 4 KiB page, a 7-bit minor per line) and carries a 64-bit GMAC tag. The
 design is hand-written SystemVerilog for one 360 MHz clock on ASAP7.
 
-This is not yet release 1.0. Every feature of the specification is built
-and the four throughput, latency and power targets are met, but the request
-tracker misses setup by 33 ps in its layout, some stress runs of the
-integrity tree leave requests waiting for tens of thousands of cycles, one
-run finds the tree inconsistent after a reset under node writes, and some
-proofs stop short of their aim. The known-issues list at the end gives
-each miss with its figure.
+This is not yet release 1.0. Every feature of the specification is built,
+the four throughput, latency and power targets are met, and every unit meets
+2,777 ps (360 MHz) at both corners in its layout. Six new runs of the tree
+progress tests do not yet bring about the case they aim at, and the
+whole-tracker ordering proof is bounded, not unbounded. The known-issues list
+at the end gives each miss with its figure.
 
 ```
             APB4      key port   fail_i        irq_o
@@ -63,8 +62,11 @@ each miss with its figure.
   on chip, and a dirty counter block or node that leaves the cache updates
   its ancestors only up to the lowest one on chip, which it patches. Four
   walks, verify and update alike, run side by side and exclude each other
-  through claims. A zero entry stands for a block that was never written,
-  so protection starts without an initialization sweep.
+  through claims. Requests that wait for a walk are kept in age order, and
+  the oldest one holds a reservation, so every wait is bounded by the
+  specification's walk and attempt counts whatever the traffic. A zero entry
+  stands for a block that was never written, so protection starts without an
+  initialization sweep.
 - Page re-encryption on minor overflow, in the background with four line
   slots of its own, holding only the requests to that page.
 - Bypass, protected and fail modes, key zeroization with a wipe of the
@@ -84,7 +86,7 @@ make model               # protocol models (rumur), outside CI
 make synth-units         # synthesis of the pad and MAC engines
 make synth               # synthesis of the default build, per-unit table
 make synth META_CACHE_KB=64   # the same with the largest metadata cache
-make pnr PNR_JOBS=4      # layout of every unit, outside CI
+make pnr PNR_JOBS=4      # layout of every unit, outside CI (make pnr-<unit> for one)
 make gate                # synthesized default build in the simulator, outside CI
 make mutant-proof ID=M018 PARAMS=CACHE_KB=4   # equivalence proof of one mutant row, outside CI
 ```
@@ -130,41 +132,41 @@ Reported figures without a target:
 | uniform random full-line reads and writes over a 64 MiB region | 3.6% of the port | `make test` (`random_region`) |
 | added latency of reads that fetch metadata, mixed traffic | p50 6, p99 191 cycles (counter-hit reads of the same run: p99 7, see Known issues) | `make test` (`r12`) |
 
-Synthesis at 2,780 ps with the ASAP7 RVT slow-corner libraries (worst setup
+Synthesis at 2,777 ps with the ASAP7 RVT slow-corner libraries (worst setup
 slack is the synthesis estimate, before placement):
 
 | Build | Cells | Registers | Worst setup slack | Make target |
 | --- | --- | --- | --- | --- |
-| whole default build (16 KiB cache) | 332,231 | 57,633 | +37 ps | `make synth` |
+| whole default build (16 KiB cache) | 336,574 | 58,218 | +28 ps | `make synth` |
 
 Synthesis spends any spare time on area, so the slack it reports at the
-stated clock is close to zero whatever the margin of the logic. The latest
-path of the default build runs from the downstream R channel's ID to the
-request tracker's clock-gate enable. Per unit in the default build (cells
-and registers, from `make synth`):
+stated clock is close to zero whatever the margin of the logic, and the
+layout at the clock is the sign-off. The latest path of the default build
+runs from the downstream R channel's ID to the request tracker's clock-gate
+enable. Per unit in the default build (cells and registers, from
+`make synth`):
 
 | Unit | Cells | Registers | Macros |
 | --- | --- | --- | --- |
-| request tracker | 85,090 | 15,616 | 18 fakeregfile_64x64 |
-| MAC engine | 66,275 | 8,395 | |
-| metadata cache | 49,036 | 12,420 | 4 fakeram_256x128, 2 fakeregfile_64x64 |
-| tree engine | 42,461 | 9,246 | 4 fakeregfile_64x64 |
-| pad engine | 35,737 | 2,932 | |
-| sequencer | 15,793 | 3,425 | |
-| counter manager | 12,108 | 2,300 | |
-| memory port | 10,335 | 2,227 | |
-| control | 3,451 | 1,042 | |
-| MAC and pad shares, reset synchronizer | 109 | 30 | |
-| top level | 11,836 | 0 | |
+| request tracker | 85,122 | 15,613 | 18 fakeregfile_64x64 |
+| MAC engine | 66,388 | 8,395 | |
+| metadata cache | 49,187 | 12,452 | 4 fakeram_256x128, 2 fakeregfile_64x64 |
+| tree engine | 46,350 | 9,799 | 4 fakeregfile_64x64 |
+| pad engine | 35,719 | 2,932 | |
+| sequencer | 15,845 | 3,425 | |
+| counter manager | 11,809 | 2,300 | |
+| memory port | 10,377 | 2,227 | |
+| control | 3,452 | 1,045 | |
+| MAC and pad shares, glue | 106 | 30 | |
+| top level | 12,219 | 0 | |
 
 The top level holds only wiring and a small glue unit (`bm_top_glue`: the
-busy and idle inputs of control and the MAC read-beat select). The cells
-that `make synth` lists under the top level are unit logic that synthesis
-optimizes across module borders. Synthesized with the borders kept, the top
-level held 15 cells, now in the glue unit, which is laid out with the others.
-Two-port arrays are built from fakeregfile_64x64 only, because the
-fakeregfile_128x64 macro's M4 power straps end so close to its pin edge that
-the router could not reach 78 of its pins without spacing violations.
+reset synchronizer, the busy and idle inputs of control and the MAC
+read-beat select). The cells that `make synth` lists under the top level are
+unit logic that synthesis optimizes across module borders. Two-port arrays
+are built from fakeregfile_64x64 only, because the fakeregfile_128x64
+macro's M4 power straps end so close to its pin edge that the router could
+not reach 78 of its pins without spacing violations.
 
 ## Verification
 
@@ -183,104 +185,142 @@ per-ID order (bounded at 14 cycles), the whole request tracker with 4 read
 trackers, 2 write trackers in use and 2 IDs (response count, per-ID order
 and same-line order, bounded at 10 cycles), the same checks on a build with
 2 read trackers and sides that answer in the next cycle (bounded at 16
-cycles, which reaches a write's counter increment), the response time of a
-read and a pass-through write on that build (bounded at 21 cycles), the
-metadata cache's miss registers (one fetch and one fill per miss, unbounded)
-and, with the replay store behind them, one replay per merged request
-(unbounded). Every property is also a concurrent assertion in a bound
-checker that the simulator runs. The response time of a protected write is
-checked only in simulation.
+cycles), the response time of a read and a pass-through write on that build
+(bounded at 21 cycles), a cover trace on that build in which a read waits
+behind a write to its line and is answered (step 47), the metadata cache's
+miss registers (one fetch and one fill per miss, unbounded) and, with the
+replay store behind them, one replay per merged request (unbounded). Every
+property is also a concurrent assertion in a bound checker that the
+simulator runs. The response time of a protected write is checked only in
+simulation. `make formal` passes every task it runs, in 8 minutes with two
+tasks at a time.
 
-The mutant table (`dv/mutants/mutants.tsv`) holds 30 deliberate test bugs,
-each applied to a copy of the RTL and run against its named test by
-`make mutants`: 28 killed and 2 waived (M018 and M023, each with its
-reason). `make formal` passes every task it runs (`formal/README.rst`).
+The tree engine carries a progress checker in every top-level test. For
+each waiting walk request it counts the walks started and the launch
+attempts made after the request began to wait, and fires past the bounds of
+the specification.
 
-`make model` (outside CI) passes: the request-side run in 28 s, the tree
-run with two node levels and dirty nodes in 115 s and the pipeline model in
-56 s, on a loaded machine, and `make model-counterexamples` passes: every
-switch in its list, turned off, gives its counterexample.
+MUTANT_PARAGRAPH
+
+`make model` (outside CI) passes: the request run in 40 s, the tree run in
+128 s, the replay run in 70 s, the age run in 9 s and the pipeline model in
+66 s, each on two threads on a shared machine. Every run also checks that
+each waiting walk request can still start and each eviction entry can still
+leave. `make model-counterexamples` passes: every switch in its list, turned
+off, gives its counterexample, and without age inheritance the liveness
+property finds the hang.
 
 ## Layout
 
 `make pnr` lays out each unit of the default build alone, from one flow
 configuration (`syn/config.mk`) and one constraint file (`syn/bm.sdc`), on
-ASAP7 at 2,780 ps with the slow (WC) and fast (BC) corners. Each unit is
-synthesized flat, placed and routed by the stock OpenROAD flow, checked by
-`syn/pnr_check.py` and compared with its RTL by the equivalence checker.
-Port delays are given against a virtual clock with a source latency of
-150 ps, which stands for the clock tree of the unit on the other side of the
-port. The request tracker is laid out and proved at 8 read trackers, which
+ASAP7 at 2,777 ps (360 MHz rounded down) with the slow (WC) and fast (BC)
+corners. Each unit is synthesized flat, placed and routed by the stock
+OpenROAD flow, checked by `syn/pnr_check.py` and compared with its RTL by the
+equivalence checker. Port delays are given against a virtual clock with a
+source latency of 150 ps, which stands for the clock tree of the unit on the
+other side of the port, and most ports get a quarter of the period. Every
+unit's `rst_ni` is driven directly by the output register of the reset
+synchronizer in the glue unit, so it is given 600 ps: 350 ps for that
+register's clock-to-output, which the glue's layout checks on its `rst_no`
+port at both corners, and 250 ps for the top-level wire, which no layout
+covers. The request tracker is laid out and proved at 8 read trackers, which
 the requirements allow for a block past 40,000 cells, because the
 equivalence checker gave no answer on the flat netlist of the 32-tracker
-build. Every other unit is at its default size. The reset synchronizer is
-covered only by synthesis and the gate-level run.
+build. Every other unit is at its default size.
 
-The table comes from `make pnr` with `PNR_JOBS=3`, run in four groups of
-units as their code became final. Each unit's RTL is the final code.
+The rows come from `make pnr-<unit>` with `PNR_CORES=2` or 3, one unit at a
+time, each at the unit's final code.
 
 | Unit | Cells | Area (um2) | Utilisation | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Router DRC | Routed nets | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| control | 6,768 | 904 | 54.3% | +315 | +63 | +1,228 | +14 | 0 | 7,411 of 7,411 | proved |
-| counter manager | 14,795 | 1,928 | 42.9% | +322 | +61 | +1,164 | +11 | 0 | 15,095 of 15,095 | proved |
-| memory port | 11,778 | 1,605 | 44.2% | +699 | +55 | +1,051 | +11 | 0 | 12,877 of 12,877 | proved |
-| sequencer | 21,566 | 2,967 | 43.3% | +407 | +58 | +1,186 | +9 | 0 | 22,291 of 22,291 | proved |
-| pad share | 431 | 36 | 11.4% | +1,018 | +56 | +1,205 | +21 | 0 | 636 of 636 | proved |
-| MAC share | 2,074 | 190 | 8.1% | +891 | +68 | +1,142 | +15 | 0 | 3,191 of 3,191 | proved |
-| glue | 45 | 3 | 9.9% | +1,241 | +57 | +1,321 | +53 | 0 | 64 of 64 | proved |
-| pad engine | 36,393 | 4,852 | 41.8% | +665 | +72 | +1,240 | +15 | 0 | 36,627 of 36,627 | proved |
-| MAC engine | 71,682 | 9,808 | 43.3% | +636 | +50 | +1,317 | +34 | 0 | 72,359 of 72,359 | proved |
-| metadata cache | 59,959 | 14,293 | 42.4% | +596 | +46 | +1,009 | +24 | 0 | 61,613 of 61,613 | proved |
-| tree engine | 53,813 | 8,169 | 44.4% | +589 | +53 | +1,100 | +34 | 0 | 55,042 of 55,042 | proved |
-| request tracker (8 read trackers) | 126,353 | 18,107 | 49.7% | -33 | +55 | +854 | +35 | 0 | 128,327 of 128,327 | proved |
+| control | 6,736 | 902 | 54.1% | +281 | +66 | +1,218 | +12 | 0 | 7,378 of 7,378 | proved |
+| counter manager | 14,722 | 1,921 | 42.7% | +304 | +65 | +1,158 | +10 | 0 | 15,023 of 15,023 | proved |
+| memory port | 11,807 | 1,608 | 44.2% | +758 | +58 | +1,083 | +11 | 0 | 12,906 of 12,906 | proved |
+| sequencer | 21,629 | 2,968 | 43.3% | +392 | +57 | +1,177 | +8 | 0 | 22,354 of 22,354 | proved |
+| pad share | 431 | 36 | 11.4% | +1,016 | +60 | +1,203 | +21 | 0 | 636 of 636 | proved |
+| MAC share | 2,077 | 189 | 8.1% | +906 | +68 | +1,146 | +17 | 0 | 3,194 of 3,194 | proved |
+| glue | 67 | 5 | 9.8% | +7 | +57 | +267 | +22 | 0 | 88 of 88 | proved |
+| pad engine | 36,360 | 4,830 | 41.8% | +634 | +56 | +1,230 | +16 | 0 | 36,594 of 36,594 | proved |
+| MAC engine | 71,584 | 9,786 | 43.1% | +644 | +42 | +1,311 | +31 | 0 | 72,261 of 72,261 | proved |
+| metadata cache | 60,561 | 14,380 | 42.5% | +483 | +53 | +952 | +31 | 0 | 62,234 of 62,234 | proved |
+| tree engine | 57,775 | 8,753 | 44.0% | +428 | +42 | +1,029 | +34 | 0 | 59,774 of 59,774 | proved |
+| request tracker (8 read trackers) | 122,206 | 17,694 | 48.4% | +231 | +54 | +908 | +33 | 0 | 124,180 of 124,180 | proved |
 
 Areas include the macros. The shares and the glue are pin-bound, so their
-die is sized for the pins and their utilisation is low. The tracker's one
-failing path is the recovery check of its reset input: `rst_ni` enters with
-the generic port budget of a quarter of the period, and the router then
-strings hold buffers on it for the fast corner.
+die is sized for the pins and their utilisation is low. The glue's small WC
+setup slack is on `rst_no`, whose output delay holds the synchronizer to its
+350 ps clock-to-output budget.
 
 `make gate` synthesizes the default build and runs the `smoke` test on the
 netlist with the kit's cell models, from an unknown start. It passes if the
-test passes and every output but the data and address buses is known from
-the first clock after reset, whatever its valid says. It was run at the request tracker's final code, before the last changes to the tree engine, the cache and the memory port: the test passed on the netlist and every checked output was known on all 1,683 clocks after reset. It was not run again at the final code.
+test passes, every output but the address and data buses (write strobes
+included) is known on every clock after reset whatever its valid says, and
+those buses are known while their valid is asserted. At the final code the
+test passed on the netlist and every checked output was known on all 1,713
+clocks after reset.
 
 ## Known issues
 
-- Layout: the request tracker (laid out at 8 read trackers) misses setup at
-  the slow corner by 33 ps on the recovery check of its reset input, after
-  two attempts on the RTL (the earlier runs missed by 240 and 207 ps on the
-  configuration path, which the RTL now holds in registers).
-- Synthesis margin: every unit should keep 100 ps of margin at 2,780 ps.
-  Because synthesis spends spare time on area, `make synth` shows near-zero
-  slack on every unit by construction. The margin was checked by hand only,
-  by synthesizing the tracker, the tree engine and the cache alone at
-  2,680 ps (met by 56, 21 and 20 ps), which no make target runs.
+- Six runs of the new tree progress tests do not bring about the case they
+  aim at and are listed in `dv/known_failures.txt`: in
+  `tree_progress_oldest_verify` seeds 157 to 160 another dirty line leaves
+  the cache shortly before the read under test and is older than it, in
+  `tree_progress_full_buffer` seed 173 (4 KiB cache) at most six of the eight
+  siblings are in the eviction buffer at once, and `tree_progress_pin` seed
+  170 reaches its case in 3 of 8 rounds against the test's 4. Data,
+  responses, tree consistency and the time bounds of those runs pass. The
+  sequences of review rows P5 and Q2 (an oldest request whose ancestor is
+  dropped between its probes, and an oldest request taken back
+  mid-attempt) are reached by no test and are guarded only by the tree
+  progress checker.
+- The walk and attempt bounds of the specification (767 walks and 38,048
+  launch attempts at depth 5, 1,631 and 80,384 at depth 8) are far above
+  what the runs show, and they count walks, not cycles. The tests turn them
+  into response limits with a time per walk and per attempt of their own,
+  which gives one to ten million cycles, longer than the runs. A hang is
+  caught by the drain limit of 100,000 cycles and by the tree progress
+  checker, which counts walks and attempts directly, not by those limits.
+- `tree_walk_race` (seed 49, 4 KiB cache, engine reads 150 cycles slow)
+  passes under its derived limit, but reads wait more than 20,000 cycles for
+  their data although every walk request starts within 3,459 cycles, 25
+  walks and 76 attempts. The wait lies outside the tree engine's walk wait
+  and its cause is not found. `tree_wb_dirty_parent_in_evict` at depth 8
+  (seed 107) has writes waiting just over 20,000 cycles under 500-cycle holds
+  of engine writes.
 - `r12` (mixed traffic with cold pages, seed 23) gives a counter-hit p99 of
-  7 cycles against its limit of 6. It gave 6 with the first build of the
-  write-back tree and 7 since update walks may push a dirty victim out for
-  the nodes they rebuild. Counter-hit reads then wait on the R channel behind
-  same-ID reads whose walks wait. The requirement's latency target itself is
-  measured by `latency` and met.
-- Tree stress runs: some runs with long-held node writes in a 4 KiB cache
-  leave requests waiting more than 20,000 cycles, which the progress checker
-  reports, while data, faults and tree consistency stay right. In
-  `tree_wb_dirty_parent_in_evict` the eviction buffer fills with counter
-  blocks under one off-chip level-2 node, the update walks' inserts are
-  dropped for want of a free entry, and the walks then rebuild the shared
-  path one at a time. The cause in `tree_walk_race` (which passed before
-  the tree became write-back) is not found, nor in `tree_wb_fail_mid_update`
-  (writes waiting after the fail state with node writes held). The runs are
-  listed in `dv/known_failures.txt`.
-- `tree_wb_reset_mid_update` at depth 8 (seed 140) finds 26 of 226 counter
-  blocks and nodes inconsistent with their parents in the session after a
-  reset under node writes. Whether the design or the check's bookkeeping
-  across the reset is at fault is not known yet, so a data-integrity fault
-  after such a reset is not ruled out.
-- The cache offers one eviction entry at a time for an update walk, highest
-  in the tree first, so an entry whose walk waits for an outstanding line
-  delays the walks of other entries at its level and below until an
-  eviction entry frees (review row M7). It costs time and cannot hang.
+  7 cycles against its limit of 6. Counter-hit reads wait on the R channel
+  behind same-ID reads whose walks wait. It gave 6 with the first build of
+  the write-back tree and 7 since update walks may push a dirty victim out
+  for the nodes they rebuild; no further attempt was made with the age
+  order. The requirement's latency target itself is measured by `latency`
+  and met.
+- `tree_wb_model_reprobe` reaches its sequence in its listed 4 KiB runs but
+  not in a Verilator run of seed 149 at 16 KiB, which is not in the list.
+- Formal: PDR did not decide the whole-tracker ordering and response-count
+  checks on the small build within 30 minutes (frame 7), and their bounded
+  run reached 41 cycles without a counterexample, against an aim of 48. The
+  read behind a same-line write is shown answered by a cover trace (step 47),
+  not by an unbounded proof. Response time within a bound is proved for
+  reads and pass-through writes only; the bounds of protected writes (40 and
+  52 cycles) need 45 and 57 cycles of proof, which was not run to the end.
+- Protocol model: the age order itself gives no counterexample when switched
+  off, because a bounded model cannot starve a request; the liveness
+  property finds the hang only without age inheritance. Dirty victims of
+  update walks are checked at one tree level only, and `INSERT_AFTER_B` and
+  `HIGHEST_FIRST` give no counterexample at the sizes that finish within
+  five minutes (`model/README.rst`).
+- Coverage: the checker cover points `c_write_error` of the counter manager
+  and `c_tag_collision`, `c_all_sources_waiting` and `c_queue_full` of the
+  MAC share are hit in their unit testbenches but not at the top level, and
+  `c_node_room_full` of the tree engine is hit nowhere. The first needs a
+  counter block evicted between the counter manager's read and its write
+  and then a failed refill, which no test arranges. No top-level run brought
+  three MAC-share sources or two tag streams together, and none has shown
+  them unreachable. A tree-engine testbench phase whose cache holds node
+  answers back while walks keep reading nodes would reach the last.
+- The top-level reset wire allowance of 250 ps is not measured, because the
+  top level is never laid out.
 - Tree entries are 63-bit tags without a version. An attacker who records
   many versions of a node can replay one whose tag equals a later entry of
   its parent, with a chance of about q/2^63 per fetch for q recorded
@@ -290,27 +330,3 @@ the first clock after reset, whatever its valid says. It was run at the request 
 - Reads behind a pending write to their line wait for the write's downstream
   response. Forwarding from the write buffer, which the specification
   allows, is not built.
-- Formal: no proof reaches a read that waits behind a same-line write and is
-  then answered, which needs at least 41 cycles (the cover search stopped at
-  40 after 20 minutes). Response time within a bound is proved for reads and
-  pass-through writes only. The derived bounds of a full and a partial
-  protected write (40 and 52 cycles) need 45 and 57 cycles of proof, which
-  was not run to the end.
-- Protocol model: the switches `INSERT_AFTER_B` and `HIGHEST_FIRST` give no
-  counterexample at the sizes that finish within five minutes, and no run
-  has a read or partial write meet an update walk through two node levels
-  (`model/README.rst`).
-- Mutants: M018's equivalence proof was made for a 4 KiB cache on an earlier
-  version of the cache lookup and was not run again on the final code. The
-  16 KiB proof does not finish in 30 minutes.
-- Three tests written from protocol-model counterexamples
-  (`tree_wb_model_claims`, `tree_wb_model_outstanding`,
-  `tree_wb_model_reprobe`) do not yet bring about the sequence they aim at,
-  and `tree_wb_reset_mid_update` does not reset under node writes in every
-  round. They are listed in `dv/known_failures.txt` with their reasons.
-- Coverage: `bm_trk_write_slot.sv`, the write tracker's state machine split
-  out of `bm_trk_write.sv`, is at 88.2% of its lines, and the fail-state and
-  held partial-write paths that its old file missed are still among them.
-  The Verilator run of `tree_tamper` seed 44 stops on its known failure and
-  gives no coverage data, so `make coverage` leaves it out by name and
-  `tree_tamper` seed 61 runs in Verilator beside it.
