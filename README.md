@@ -200,7 +200,11 @@ each waiting walk request it counts the walks started and the launch
 attempts made after the request began to wait, and fires past the bounds of
 the specification.
 
-MUTANT_PARAGRAPH
+The mutant table (`dv/mutants/mutants.tsv`) holds 30 deliberate test bugs,
+each applied to a copy of the RTL and run against its named test by
+`make mutants`: 28 killed and 2 waived (M018 and M023, each with its
+reason). `make mutant-proof ID=M018 PARAMS=CACHE_KB=4` proves M018
+equivalent on the final cache code.
 
 `make model` (outside CI) passes: the request run in 40 s, the tree run in
 128 s, the replay run in 70 s, the age run in 9 s and the pipeline model in
