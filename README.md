@@ -110,10 +110,10 @@ from 80 to 140 cycles (110 on average).
 | Target | Required | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | added read latency with a counter hit, p99 over 10,000 random reads | at most 6 cycles | 6 cycles | `make test` (`latency`) |
-| sequential reads, share of the upstream peak, with the stream's MAC lines and counter blocks fetched as it runs | at least 80% | 82.6% | `make test` (`throughput_cold`) |
+| sequential reads, share of the upstream peak, with the stream's MAC lines and counter blocks fetched as it runs | at least 80% | 81.9% | `make test` (`throughput_cold`) |
 | enables outside control after 16 idle cycles | none | none of the 25 watched enables (the clock gates of the nine units outside control and every RAM enable), after protected traffic, after a re-encryption and in bypass | `make test` (`idle`) |
 | AES stage-enable duty at 25% random load | at most 35% | 24.7% | `make test` (`aes_duty`) |
-| 360 MHz at the ASAP7 slow corner | no negative slack | met by eleven of the twelve units laid out alone; the request tracker misses by 33 ps on its reset input (see Layout) | `make pnr` |
+| 360 MHz at the ASAP7 slow corner | no negative slack | met at 2,777 ps by all twelve units laid out alone, at the slow and the fast corner, setup and hold (see Layout) | `make pnr` |
 
 The cold stream reads 8,192 lines (512 KiB, four times what a cache full of
 MAC lines covers) in address order with eight IDs. Before it starts, its
@@ -128,9 +128,10 @@ Reported figures without a target:
 | --- | --- | --- |
 | sequential reads right after writing them (warm, metadata partly on chip) | 88.3% of the port | `make test` (`throughput`) |
 | full-line writes in address order over 2 MiB, share of the upstream write peak | 30.3% | `make test` (`tree_write_stream`) |
-| node writes per dirty counter block written back, same stream (D - 1 = 4) | 0.27 (96 node writes for 359 write-backs) | `make test` (`tree_write_stream`) |
-| uniform random full-line reads and writes over a 64 MiB region | 3.6% of the port | `make test` (`random_region`) |
-| added latency of reads that fetch metadata, mixed traffic | p50 6, p99 191 cycles (counter-hit reads of the same run: p99 7, see Known issues) | `make test` (`r12`) |
+| node writes per dirty counter block written back, same stream (D - 1 = 4) | 0.26 (95 node writes for 359 write-backs) | `make test` (`tree_write_stream`) |
+| uniform random full-line reads and writes over a 64 MiB region | 3.3% of the port | `make test` (`random_region`) |
+| node reads and node writes per block when eight dirty counter blocks under one off-chip level-1 node leave the cache | 0.5 each at depth 5, 0.875 each at depth 8 | `make test` (`tree_progress_siblings`) |
+| added latency of reads that fetch metadata, mixed traffic | p50 6, p99 159 cycles (counter-hit reads of the same run: p99 7, see Known issues) | `make test` (`r12`) |
 
 Synthesis at 2,777 ps with the ASAP7 RVT slow-corner libraries (worst setup
 slack is the synthesis estimate, before placement):
@@ -172,12 +173,14 @@ not reach 78 of its pins without spacing violations.
 
 Line and branch coverage of `rtl/` over the Verilator runs of `make test`
 (every unit testbench and the top-level tests in
-`dv/top/verilator_tests.txt`), from `make coverage`: 98.7% of lines (4,065
-of 4,118) and 98.5% of branches (1,664 of 1,690) over 43 Verilator runs. The
-files below 90% are `bm_trk_write_slot.sv` (88.2% of lines),
-`bm_meta_cache.sv` and `bm_trk_intake.sv` (83.3% and 88.9% of branches).
-The exclusions and their reasons are in `dv/coverage/exclusions.txt`, and
-the cover points of the test plan are in `dv/coverage/` (62 of 62 hit).
+`dv/top/verilator_tests.txt`, the latter from random register and RAM
+contents), from `make coverage`: 99.4% of lines (4,196 of 4,223) and 98.9%
+of branches (1,722 of 1,742) over 51 Verilator runs. The files below 90% are
+`bm_meta_cache.sv` and `bm_trk_intake.sv` (83.3% and 88.9% of branches);
+`bm_trk_write_slot.sv` is at 98.6% of lines. The exclusions and their reasons
+are in `dv/coverage/exclusions.txt`, and the cover points of the test plan
+are in `dv/coverage/` (62 of 62 hit). Of the checkers' cover properties, 113
+of 121 instances are hit (see Known issues for the others).
 
 `make formal` runs SymbiYosys on small builds (`formal/README.rst`): the
 tracker intake's allocation and same-line dependencies (unbounded) and its
@@ -315,9 +318,11 @@ clocks after reset.
   `HIGHEST_FIRST` give no counterexample at the sizes that finish within
   five minutes (`model/README.rst`).
 - Coverage: the checker cover points `c_write_error` of the counter manager
-  and `c_tag_collision`, `c_all_sources_waiting` and `c_queue_full` of the
-  MAC share are hit in their unit testbenches but not at the top level, and
-  `c_node_room_full` of the tree engine is hit nowhere. The first needs a
+  and `c_tag_collision` and `c_all_sources_waiting` of the MAC share are hit
+  in their unit testbenches but not at the top level, `c_queue_full` of the
+  MAC share and `c_node_room_full` of the tree engine are hit nowhere, and
+  `c_pinned_set` of the cache is hit at the top level but not in the tree
+  engine's testbench with the real cache. The first needs a
   counter block evicted between the counter manager's read and its write
   and then a failed refill, which no test arranges. No top-level run brought
   three MAC-share sources or two tag streams together, and none has shown
