@@ -98,7 +98,8 @@ coverage:
 clean:
 	rm -rf $(BUILD)
 
-# Layout, outside CI: every unit of the default build alone, from syn/config.mk and syn/bm.sdc.
+# Layout, outside CI: every unit of the default build alone, from syn/config.mk and syn/bm.sdc,
+# after the border check of the port budgets in syn/bm.sdc.
 # PNR_JOBS units run at once with PNR_CORES threads each, and PNR_PARAMS_<unit> gives a unit
 # parameters of its own (make pnr PNR_PARAMS_bm_req_tracker=NUM_READ_TRACKERS=8).
 PNR_UNITS := bm_req_tracker bm_mac_engine bm_meta_cache bm_tree_engine bm_pad_engine bm_reenc_seq \
@@ -123,6 +124,7 @@ pnr:
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@mkdir -p $(BUILD)/pnr
 	@status=0; \
+	python3 syn/budget_check.py > $(BUILD)/pnr/budget_$*.txt || { cat $(BUILD)/pnr/budget_$*.txt; status=1; }; \
 	$(PNR_RUN) $* $(BUILD)/pnr/$* $(PNR_PARAMS_$*) || status=1; \
 	$(EQUIV_RUN) $* $(BUILD)/pnr/$* $(PNR_PARAMS_$*) || status=1; \
 	exit $$status
