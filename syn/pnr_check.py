@@ -9,6 +9,7 @@ CORNERS = ("WC", "BC")
 
 CORNER_LINES = (
     (re.compile(r"slack (\w+) (setup|hold) (-?[0-9.]+)$"), "slack"),
+    (re.compile(r"tree (\w+) early (-?[0-9.]+) late (-?[0-9.]+)$"), "tree"),
     (re.compile(r"nets (signal|unrouted) ([0-9]+)$"), "nets"),
     (re.compile(r"cells ([0-9]+)$"), "cells"),
     (re.compile(r"area (cells|core) ([0-9.]+)$"), "area"),
@@ -44,8 +45,20 @@ def flow_reports(unit_dir):
     return reports[0]
 
 
+def tree_range():
+    """Insertion delay range that the port budgets of syn/bm.sdc assume."""
+    sdc = Path(__file__).resolve().parent / "bm.sdc"
+    numbers = {}
+    for name in ("tree_early", "tree_late"):
+        match = re.search(rf"^set {name} ([0-9]+)\s*$", sdc.read_text(), re.MULTILINE)
+        if not match:
+            raise CheckError(f"{sdc}: no 'set {name}'")
+        numbers[name] = float(match[1])
+    return numbers["tree_early"], numbers["tree_late"]
+
+
 def corner_figures(path):
-    figures = {"slack": {}}
+    figures = {"slack": {}, "tree": {}}
     for number, line in enumerate(read_lines(path), 1):
         for pattern, kind in CORNER_LINES:
             match = pattern.match(line)
@@ -53,6 +66,9 @@ def corner_figures(path):
                 continue
             if kind == "slack":
                 figures["slack"][(match[1], match[2])] = float(match[3])
+            elif kind == "tree":
+                figures["tree"][(match[1], "early")] = float(match[2])
+                figures["tree"][(match[1], "late")] = float(match[3])
             elif kind == "cells":
                 figures["cells"] = int(match[1])
             elif kind == "nets":
@@ -66,6 +82,9 @@ def corner_figures(path):
         for check in ("setup", "hold"):
             if (corner, check) not in figures["slack"]:
                 raise CheckError(f"{path}: no {check} slack at corner {corner}")
+        for end in ("early", "late"):
+            if (corner, end) not in figures["tree"]:
+                raise CheckError(f"{path}: no {end} clock latency at corner {corner}")
     for key in ("cells", "nets_signal", "nets_unrouted", "area_cells", "area_core"):
         if key not in figures:
             raise CheckError(f"{path}: no line for {key.replace('_', ' ')}")
@@ -111,13 +130,26 @@ def check_unit(unit_dir):
         failures.append(f"{drc} router DRC violations")
     failures += [f"{name} {value}" for name, value in counts.items() if value]
 
+    # The port budgets hold only while every tree lies in the assumed range
+    tree = figures["tree"]
+    early_limit, late_limit = tree_range()
+    for corner in CORNERS:
+        if tree[corner, "early"] < early_limit:
+            failures.append(f"clock latency {tree[corner, 'early']:.2f} ps at {corner} below "
+                            f"the tree range ({early_limit:.0f} ps)")
+        if tree[corner, "late"] > late_limit:
+            failures.append(f"clock latency {tree[corner, 'late']:.2f} ps at {corner} above "
+                            f"the tree range ({late_limit:.0f} ps)")
+
     slack = figures["slack"]
     utilisation = 100.0 * figures["area_cells"] / figures["area_core"]
     print(f"{unit_dir.name:16} {figures['cells']:>8} {figures['area_cells']:>10.1f} "
           f"{utilisation:>5.1f}% "
           f"{slack['WC', 'setup']:>9.2f} {slack['WC', 'hold']:>8.2f} "
           f"{slack['BC', 'setup']:>9.2f} {slack['BC', 'hold']:>8.2f} {drc:>4} "
-          f"{figures['nets_signal'] - figures['nets_unrouted']:>7}/{figures['nets_signal']}")
+          f"{figures['nets_signal'] - figures['nets_unrouted']:>7}/{figures['nets_signal']} "
+          f"{tree['WC', 'early']:>7.1f}-{tree['WC', 'late']:<6.1f} "
+          f"{tree['BC', 'early']:>7.1f}-{tree['BC', 'late']:<6.1f}")
     return failures
 
 
@@ -126,7 +158,8 @@ def main(unit_dirs):
         print(__doc__.strip())
         return 2
     print(f"{'unit':16} {'cells':>8} {'area um2':>10} {'util':>6} {'WC setup':>9} {'WC hold':>8} "
-          f"{'BC setup':>9} {'BC hold':>8} {'DRC':>4} {'routed nets':>15}")
+          f"{'BC setup':>9} {'BC hold':>8} {'DRC':>4} {'routed nets':>15} {'WC tree':>14} "
+          f"{'BC tree':>14}")
     status = 0
     for unit_dir in map(Path, unit_dirs):
         try:

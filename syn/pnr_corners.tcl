@@ -10,6 +10,18 @@ foreach corner $::env(CORNERS) {
   puts $report [format "slack %s hold %.2f" $corner $hold]
 }
 
+# Clock insertion delay at each corner, from the unit's clk_i pin to its registers and macros
+foreach corner $::env(CORNERS) {
+  with_output_to_variable latency_report {
+    report_clock_latency -clock clk_i -corner $corner
+  }
+  if {![regexp {rise -> rise.*?\n\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency\n} $latency_report -> \
+    early late]} {
+    error "no clock latency of clk_i at corner $corner"
+  }
+  puts $report [format "tree %s early %.2f late %.2f" $corner $early $late]
+}
+
 # Signal nets with two or more pins and no routed wire
 set block [ord::get_db_block]
 set signal_nets 0
