@@ -10,10 +10,12 @@ create_clock -name clk_i -period $clock_period [get_ports clk_i]
 # Every unit is laid out alone with its own clock tree, so the registers on the other side of a
 # port sit behind a tree that this layout does not see. We take every tree's insertion delay,
 # from the unit's clk_i pin to a register, to lie between tree_early and tree_late at either
-# corner (50 ps for an ungated register at the fast corner, 250 ps behind a clock gate at the
-# slow one). The top-level clock wiring is taken to reach every unit's clk_i at the same time.
+# corner, and the layout check (syn/pnr_check.py) fails a unit whose tree leaves that range. One
+# range serves both corners because the constraints cannot tell them apart, so it runs from the
+# smallest fast-corner tree to the largest slow-corner one. The top-level clock wiring is taken
+# to reach every unit's clk_i at the same time.
 set tree_early 50
-set tree_late 250
+set tree_late 300
 
 # Port delays are given against a virtual clock whose source latency spans that range. A setup
 # check then launches the neighbour's data from the late end and captures it at the early end,
@@ -40,8 +42,8 @@ set_clock_latency [expr {($tree_early + $tree_late) / 2}] [get_clocks clk_i]
 # and the two delays add up to period + wire - (tree_late - tree_early), which is exactly what
 # the real path has left once the wire and the worst skew between two trees in the range are
 # taken off. For example a net with the default handoff time of 1,450 ps gives its driver
-# 1,200 ps behind a late tree and its receiver 1,227 ps in front of an early one, and the 150 ps
-# wire fills the period.
+# 1,150 ps behind a late tree and its receiver 1,227 ps in front of an early one, which with the
+# 150 ps wire and the 250 ps skew fills the period.
 #
 # A unit that passes a net straight through (the downstream R channel through the memory port,
 # a request through one of the shares, a busy flag through the glue) is held between the handoff
@@ -66,187 +68,177 @@ set wire_early 0
 
 # Handoff times
 #
-# The times were set from the logic depth on each side of every border in a synthesis of each
-# unit alone. We made the smallest slack over all borders and chains as large as it could be,
-# then the next smallest, and so on, with the block's ports as stated, and rounded to 50 ps.
+# The times were set from the shortest logic depth on each side of every border over several
+# syntheses of each unit alone, under looser and tighter budgets. We made the smallest slack over
+# all borders and chains as large as it could be, then the next smallest, and so on, with the
+# block's ports as stated, and rounded to 50 ps. Pass-through units whose logic is a gate or two
+# (the glue and the shares) were held to their own delay plus 60 ps for their port buffers, so
+# a chain that is short of time is never charged to them.
 # Nets not listed take the default. Both ends of a net are listed under the same time, and the
 # border check (syn/budget_check.py) fails where they are not.
 set handoff_default 1450
 set handoff_block_input 600
 
-set handoff_ports(450) {
-  cfg_i ctrl_cfg_o ctrl_fail_i mem_ctrl_eng_idle_i mem_ctrl_eng_idle_o seq_ctrl_busy_i
-  seq_ctrl_busy_o
-}
-set handoff_ports(500) {
-  ctr_ctrl_busy_i ctr_ctrl_busy_o
-}
 set handoff_ports(550) {
-  cache_ctrl_idle_i cache_ctrl_idle_o tree_ctrl_busy_i tree_ctrl_busy_o
+  cfg_i ctrl_cfg_o ctrl_fail_i
 }
 set handoff_ports(600) {
-  ctr_trk_rsp_i ctr_trk_rsp_o ctr_trk_valid_i ctr_trk_valid_o fail_i key_enc_i key_mac_i
+  cache_ctrl_idle_i cache_ctrl_idle_o ctr_ctrl_busy_i ctr_ctrl_busy_o fail_i key_enc_i key_mac_i
   key_valid_i m_axi_arready_i m_axi_awready_i m_axi_bid_i m_axi_bresp_i m_axi_bvalid_i
-  m_axi_rdata_i m_axi_rid_i m_axi_rlast_i m_axi_rresp_i m_axi_rvalid_i m_axi_wready_i paddr_i
-  penable_i pprot_i psel_i pstrb_i pwdata_i pwrite_i s_axi_araddr_i s_axi_arburst_i
-  s_axi_arcache_i s_axi_arid_i s_axi_arlen_i s_axi_arlock_i s_axi_arprot_i s_axi_arqos_i
-  s_axi_arsize_i s_axi_arvalid_i s_axi_awaddr_i s_axi_awburst_i s_axi_awcache_i s_axi_awid_i
-  s_axi_awlen_i s_axi_awlock_i s_axi_awprot_i s_axi_awqos_i s_axi_awsize_i s_axi_awvalid_i
-  s_axi_bready_i s_axi_rready_i s_axi_wdata_i s_axi_wlast_i s_axi_wstrb_i s_axi_wvalid_i
-  tree_cache_verify_prefer_mshr_i tree_cache_verify_prefer_mshr_o trk_mac_tag_valid_i
-  trk_mac_tag_valid_o trk_mem_aw_valid_i trk_mem_aw_valid_o
-}
-set handoff_ports(650) {
-  cache_mem_aw_valid_o eng_ctrl_idle_i eng_ctrl_idle_o eng_mem_aw_valid_i seq_mem_aw_valid_o
-  tree_mem_aw_valid_o trk_mac_open_valid_i trk_mac_open_valid_o
+  m_axi_rdata_i m_axi_rid_i m_axi_rlast_i m_axi_rresp_i m_axi_rvalid_i m_axi_wready_i
+  mem_ctrl_eng_idle_i mem_ctrl_eng_idle_o paddr_i penable_i pprot_i psel_i pstrb_i pwdata_i
+  pwrite_i s_axi_araddr_i s_axi_arburst_i s_axi_arcache_i s_axi_arid_i s_axi_arlen_i
+  s_axi_arlock_i s_axi_arprot_i s_axi_arqos_i s_axi_arsize_i s_axi_arvalid_i s_axi_awaddr_i
+  s_axi_awburst_i s_axi_awcache_i s_axi_awid_i s_axi_awlen_i s_axi_awlock_i s_axi_awprot_i
+  s_axi_awqos_i s_axi_awsize_i s_axi_awvalid_i s_axi_bready_i s_axi_rready_i s_axi_wdata_i
+  s_axi_wlast_i s_axi_wstrb_i s_axi_wvalid_i seq_ctrl_busy_i seq_ctrl_busy_o tree_ctrl_busy_i
+  tree_ctrl_busy_o
 }
 set handoff_ports(700) {
-  mac_gen_rsp_i mac_gen_rsp_o mac_gen_valid_i mac_gen_valid_o mac_mem_rready_hold_i
-  mac_mem_rready_hold_o seq_mac_gen_valid_i seq_mac_gen_valid_o seq_trk_block_page_i
-  seq_trk_block_page_o
+  seq_trk_block_page_i seq_trk_block_page_o
 }
 set handoff_ports(750) {
-  cache_cli_req_ready_o cache_ctr_req_ready_i cache_seq_req_ready_i cache_tree_req_ready_i
-  cache_trk_req_ready_i ctrl_pad_key_load_i ctrl_pad_key_load_o seq_trk_block_valid_i
-  seq_trk_block_valid_o trk_ctrl_idle_i trk_ctrl_idle_o trk_mac_open_slot_i trk_mac_open_slot_o
-  trk_mac_tag_slot_i trk_mac_tag_slot_o
+  mac_mem_rready_hold_i mac_mem_rready_hold_o seq_trk_block_valid_i seq_trk_block_valid_o
+  trk_mem_aw_valid_i trk_mem_aw_valid_o
 }
 set handoff_ports(800) {
-  cache_mem_ar_valid_o eng_mem_ar_valid_i mac_chk_result_valid_o mac_seq_result_valid_i
-  mac_trk_result_valid_i seq_mac_open_valid_i seq_mac_open_valid_o seq_mem_ar_valid_o
-  src_ctrl_validated_lines_i tree_mem_ar_valid_o trk_mem_ar_i trk_mem_ar_o trk_mem_ar_valid_i
-  trk_mem_ar_valid_o
+  cache_mem_aw_valid_o ctr_trk_rsp_i ctr_trk_rsp_o ctr_trk_valid_i ctr_trk_valid_o
+  eng_mem_aw_valid_i seq_mem_aw_valid_o tree_mem_aw_valid_o
 }
 set handoff_ports(850) {
-  ctrl_mac_zeroize_i ctrl_pad_zeroize_i ctrl_zeroize_i ctrl_zeroize_o seq_mac_open_slot_i
-  seq_mac_open_slot_o seq_mac_tag_slot_i seq_mac_tag_slot_o
+  cache_cli_req_ready_o cache_ctr_req_ready_i cache_seq_req_ready_i cache_tree_req_ready_i
+  cache_trk_req_ready_i ctrl_pad_key_load_i ctrl_pad_key_load_o tree_cache_verify_prefer_mshr_i
+  tree_cache_verify_prefer_mshr_o trk_ctrl_idle_i trk_ctrl_idle_o trk_mem_ar_i trk_mem_ar_o
+  trk_mem_ar_valid_i trk_mem_ar_valid_o
 }
 set handoff_ports(900) {
-  cache_cli_rsp_valid_o cache_ctr_rsp_valid_i cache_seq_rsp_valid_i cache_tree_rsp_valid_i
-  cache_trk_rsp_valid_i mac_gen_beat_ready_i mac_gen_beat_ready_o seq_mac_tag_valid_i
-  seq_mac_tag_valid_o trk_ctr_req_i trk_ctr_req_o
+  eng_ctrl_idle_i eng_ctrl_idle_o mac_chk_result_valid_o mac_seq_result_valid_i
+  mac_trk_result_valid_i src_ctrl_validated_lines_i trk_ctr_req_i trk_ctr_req_o
+  trk_mac_tag_valid_i trk_mac_tag_valid_o
 }
 set handoff_ports(950) {
-  cache_cli_rsp_o cache_ctr_rsp_i cache_seq_rsp_i cache_tree_rsp_i cache_trk_rsp_i trk_mac_tag_i
-  trk_mac_tag_o trk_mem_pass_rready_i trk_mem_pass_rready_o trk_pad_valid_i trk_pad_valid_o
+  mac_gen_rsp_i mac_gen_rsp_o mac_gen_valid_i mac_gen_valid_o trk_mac_open_valid_i
+  trk_mac_open_valid_o trk_mem_pass_rready_i trk_mem_pass_rready_o
 }
 set handoff_ports(1000) {
-  cache_tree_held_i cache_tree_held_o cache_tree_line_valid_i cache_tree_line_valid_o
-  mac_chk_mask_ready_i mac_chk_mask_ready_o seq_mac_mask_valid_i seq_mac_mask_valid_o
-  tree_cache_update_prefer_i tree_cache_update_prefer_o trk_mac_mask_valid_i trk_mac_mask_valid_o
-}
-set handoff_ports(1050) {
-  tree_cache_verify_prefer_valid_i tree_cache_verify_prefer_valid_o
+  cache_cli_rsp_o cache_cli_rsp_valid_o cache_ctr_rsp_i cache_ctr_rsp_valid_i cache_mem_ar_valid_o
+  cache_seq_rsp_i cache_seq_rsp_valid_i cache_tree_rsp_i cache_tree_rsp_valid_i cache_trk_rsp_i
+  cache_trk_rsp_valid_i eng_mem_ar_valid_i seq_mac_open_slot_i seq_mac_open_slot_o
+  seq_mac_open_valid_i seq_mac_open_valid_o seq_mac_tag_slot_i seq_mac_tag_slot_o
+  seq_mem_ar_valid_o tree_mem_ar_valid_o trk_mac_open_slot_i trk_mac_open_slot_o
+  trk_mac_tag_slot_i trk_mac_tag_slot_o
 }
 set handoff_ports(1100) {
-  cache_tree_verify_valid_i cache_tree_verify_valid_o mem_cache_r_i mem_eng_r_o mem_seq_r_i
-  mem_seq_r_index_i mem_tree_r_i pad_rsp_o pad_rsp_valid_o pad_seq_rsp_i pad_seq_valid_i
-  pad_trk_rsp_i pad_trk_valid_i seq_pad_valid_i seq_pad_valid_o trk_ctr_valid_i trk_ctr_valid_o
-  trk_mac_gen_valid_i trk_mac_gen_valid_o
+  cache_tree_line_valid_i cache_tree_line_valid_o ctrl_mac_zeroize_i ctrl_pad_zeroize_i
+  ctrl_zeroize_i ctrl_zeroize_o pad_rsp_o pad_seq_rsp_i pad_trk_rsp_i
 }
 set handoff_ports(1150) {
-  cache_tree_update_wait_level_i cache_tree_update_wait_level_o chk_mac_open_slot_i
-  chk_mac_open_slot_o chk_mac_open_valid_i chk_mac_open_valid_o tree_mac_gen_valid_i
-  tree_mac_gen_valid_o
+  mac_chk_mask_ready_i mac_chk_mask_ready_o mac_chk_result_slot_o mac_seq_result_slot_i
+  mac_trk_result_slot_i pad_rsp_valid_o pad_seq_valid_i pad_trk_valid_i seq_mac_mask_valid_i
+  seq_mac_mask_valid_o seq_mac_tag_valid_i seq_mac_tag_valid_o trk_ctr_valid_i trk_ctr_valid_o
 }
 set handoff_ports(1200) {
-  cache_ctrl_fault_valid_o cache_mem_w_valid_o chk_mac_tag_slot_i chk_mac_tag_slot_o
-  eng_mem_w_valid_i mac_chk_result_slot_o mac_ctrl_busy_i mac_ctrl_busy_o mac_seq_result_slot_i
-  mac_trk_result_slot_i mem_data_r_i mem_data_r_o mem_data_r_pass_i mem_data_r_slot_i
-  mem_mac_rbeat_data_i mem_mac_rbeat_index_i seq_ctrl_fault_valid_o seq_mac_tag_i seq_mac_tag_o
-  seq_mem_w_valid_o src_ctrl_fault_valid_i tree_ctrl_fault_valid_o tree_mem_w_valid_o
-  trk_ctrl_fault_valid_o
+  cache_ctrl_fault_valid_o cache_tree_held_i cache_tree_held_o mac_trk_gen_rsp_i mac_trk_gen_rsp_o
+  mac_trk_gen_valid_i mac_trk_gen_valid_o seq_ctrl_fault_valid_o seq_mac_gen_valid_i
+  seq_mac_gen_valid_o src_ctrl_fault_valid_i tree_ctrl_fault_valid_o trk_ctrl_fault_valid_o
 }
 set handoff_ports(1250) {
-  cache_ctrl_fault_o mem_cache_b_i mem_data_r_valid_i mem_data_r_valid_o mem_eng_b_o mem_seq_b_i
-  mem_tree_b_i mem_trk_w_ready_i mem_trk_w_ready_o pad_ctrl_busy_i pad_ctrl_busy_o
-  seq_ctrl_fault_o src_ctrl_fault_i tree_ctrl_fault_o trk_ctrl_fault_o
+  cache_mem_w_valid_o cache_tree_update_wait_level_i cache_tree_update_wait_level_o
+  cache_tree_verify_valid_i cache_tree_verify_valid_o chk_mac_open_valid_i chk_mac_open_valid_o
+  eng_mem_w_valid_i mac_chk_result_match_o mac_seq_gen_rsp_i mac_seq_gen_rsp_o
+  mac_seq_result_match_i mac_tree_gen_rsp_i mac_tree_gen_rsp_o mac_trk_result_match_i
+  mem_cache_b_i mem_eng_b_o mem_seq_b_i mem_tree_b_i seq_mem_w_valid_o tree_mem_w_valid_o
+  trk_mac_mask_valid_i trk_mac_mask_valid_o
 }
 set handoff_ports(1300) {
-  mac_trk_gen_rsp_i mac_trk_gen_rsp_o mac_trk_gen_valid_i mac_trk_gen_valid_o mem_trk_aw_ready_i
-  mem_trk_aw_ready_o tree_cache_fill_valid_i tree_cache_fill_valid_o trk_mem_w_valid_i
-  trk_mem_w_valid_o
+  cache_ctrl_fault_o chk_mac_open_slot_i chk_mac_open_slot_o chk_mac_tag_slot_i chk_mac_tag_slot_o
+  mem_data_r_i mem_data_r_o mem_data_r_pass_i mem_data_r_slot_i mem_mac_rbeat_data_i
+  mem_mac_rbeat_index_i seq_ctrl_fault_o src_ctrl_fault_i tree_ctrl_fault_o trk_ctrl_fault_o
+  trk_mac_gen_valid_i trk_mac_gen_valid_o
 }
 set handoff_ports(1350) {
-  cache_tree_update_wait_line_i cache_tree_update_wait_line_o chk_mac_tag_valid_i
-  chk_mac_tag_valid_o cli_cache_req_valid_i ctr_cache_req_valid_o mac_chk_result_match_o
-  mac_seq_result_match_i mac_trk_gen_ready_i mac_trk_gen_ready_o mac_trk_result_match_i
-  mem_cache_r_valid_i mem_cache_w_ready_i mem_eng_r_valid_o mem_eng_w_ready_o mem_seq_r_valid_i
-  mem_seq_w_ready_i mem_tree_r_valid_i mem_tree_w_ready_i mem_trk_b_valid_i mem_trk_b_valid_o
-  seq_cache_req_valid_o tree_cache_req_valid_o trk_cache_req_valid_o trk_seq_ovf_valid_i
-  trk_seq_ovf_valid_o
+  cli_cache_req_valid_i ctr_cache_req_valid_o mac_seq_open_ready_i mac_seq_open_ready_o
+  mac_seq_tag_ready_i mac_seq_tag_ready_o mem_cache_r_i mem_cache_r_valid_i mem_cache_w_ready_i
+  mem_data_r_valid_i mem_data_r_valid_o mem_eng_r_o mem_eng_r_valid_o mem_eng_w_ready_o
+  mem_seq_r_i mem_seq_r_index_i mem_seq_r_valid_i mem_seq_w_ready_i mem_tree_r_i
+  mem_tree_r_valid_i mem_tree_w_ready_i seq_cache_req_valid_o seq_mac_tag_i seq_mac_tag_o
+  seq_pad_valid_i seq_pad_valid_o tree_cache_fill_valid_i tree_cache_fill_valid_o
+  tree_cache_req_valid_o tree_cache_update_prefer_i tree_cache_update_prefer_o
+  tree_cache_verify_prefer_valid_i tree_cache_verify_prefer_valid_o trk_cache_req_valid_o
+  trk_mac_tag_i trk_mac_tag_o trk_mem_w_valid_i trk_mem_w_valid_o trk_pad_valid_i trk_pad_valid_o
 }
 set handoff_ports(1400) {
-  cache_tree_verify_mshr_i cache_tree_verify_mshr_o mem_cache_b_valid_i mem_eng_b_valid_o
-  mem_mac_rbeat_valid_i mem_mac_rbeat_valid_o mem_seq_b_valid_i mem_tree_b_valid_i seq_mac_mask_i
-  seq_mac_mask_o
+  cache_tree_update_wait_line_i cache_tree_update_wait_line_o chk_mac_tag_valid_i
+  chk_mac_tag_valid_o mac_gen_beat_ready_i mac_gen_beat_ready_o mac_trk_mask_ready_i
+  mac_trk_mask_ready_o mem_cache_b_valid_i mem_eng_b_valid_o mem_seq_b_valid_i mem_tree_b_valid_i
+  mem_trk_aw_ready_i mem_trk_aw_ready_o mem_trk_w_ready_i mem_trk_w_ready_o tree_mac_gen_valid_i
+  tree_mac_gen_valid_o trk_seq_ovf_valid_i trk_seq_ovf_valid_o
 }
 set handoff_ports(1500) {
-  cache_tree_evict_free_i cache_tree_evict_free_o cache_tree_line_data_i cache_tree_line_data_o
-  ctrl_flush_i ctrl_flush_o ctrl_mac_key_i ctrl_mac_key_o ctrl_pad_key_i ctrl_pad_key_o
-  mac_seq_gen_rsp_i mac_seq_gen_rsp_o mac_seq_gen_valid_i mac_seq_gen_valid_o pad_req_ready_i
-  pad_req_ready_o seq_mac_gen_beat_i seq_mac_gen_beat_o tree_cache_slot_release_i
-  tree_cache_slot_release_o trk_ctrl_decrypted_lines_i trk_ctrl_decrypted_lines_o
-  trk_ctrl_wiping_i trk_ctrl_wiping_o trk_mem_aw_i trk_mem_aw_o trk_seq_ovf_page_i
-  trk_seq_ovf_page_o
+  cache_tree_evict_free_i cache_tree_evict_free_o cache_tree_verify_wait_i
+  cache_tree_verify_wait_line_i cache_tree_verify_wait_line_o cache_tree_verify_wait_o
+  chk_mac_mask_valid_i chk_mac_mask_valid_o ctrl_mac_key_i ctrl_mac_key_o ctrl_pad_key_i
+  ctrl_pad_key_o ctrl_trk_accept_i ctrl_trk_accept_o mac_ctrl_key_ready_i mac_ctrl_key_ready_o
+  mac_seq_mask_ready_i mac_seq_mask_ready_o pad_ctrl_key_ready_i pad_ctrl_key_ready_o
+  pad_req_ready_i pad_req_ready_o tree_cache_slot_release_i tree_cache_slot_release_o
+  tree_cache_update_done_i tree_cache_update_done_o trk_mem_aw_i trk_mem_aw_o trk_mem_w_i
+  trk_mem_w_o trk_seq_ovf_page_i trk_seq_ovf_page_o
 }
 set handoff_ports(1550) {
-  cache_tree_update_entry_i cache_tree_update_entry_o ctrl_trk_accept_i ctrl_trk_accept_o
-  mac_tree_gen_rsp_i mac_tree_gen_rsp_o mac_tree_gen_valid_i mac_tree_gen_valid_o
-  mac_trk_mask_ready_i mac_trk_mask_ready_o mem_cache_ar_ready_i mem_eng_ar_ready_o
-  mem_seq_ar_ready_i mem_tree_ar_ready_i mem_trk_ar_ready_i mem_trk_ar_ready_o mem_trk_b_i
-  mem_trk_b_o tree_cache_update_drop_i tree_cache_update_drop_o tree_cache_update_entry_i
-  tree_cache_update_entry_o trk_mac_gen_beat_i trk_mac_gen_beat_o
+  cache_tree_line_data_i cache_tree_line_data_o ctrl_flush_i ctrl_flush_o mem_trk_ar_ready_i
+  mem_trk_ar_ready_o mem_trk_b_i mem_trk_b_o tree_cache_update_entry_i tree_cache_update_entry_o
+  trk_ctrl_wiping_i trk_ctrl_wiping_o
 }
 set handoff_ports(1600) {
-  cache_tree_update_valid_i cache_tree_update_valid_o cache_tree_verify_line_i
-  cache_tree_verify_line_o chk_mac_tag_i chk_mac_tag_o mac_seq_open_ready_i mac_seq_open_ready_o
-  mem_mac_rbeat_slot_i mem_mac_rbeat_slot_o seq_pad_req_i seq_pad_req_o seq_trk_ovf_ready_i
-  seq_trk_ovf_ready_o
+  chk_mac_tag_i chk_mac_tag_o tree_cache_update_drop_i tree_cache_update_drop_o
 }
 set handoff_ports(1650) {
-  mac_seq_tag_ready_i mac_seq_tag_ready_o tree_cache_update_slot_i tree_cache_update_slot_o
+  mac_tree_gen_ready_i mac_tree_gen_ready_o mac_trk_gen_ready_i mac_trk_gen_ready_o
+  mem_mac_rbeat_slot_i mem_mac_rbeat_slot_o mem_mac_rbeat_valid_i mem_mac_rbeat_valid_o
+  req_pad_valid_i req_pad_valid_o seq_mac_gen_beat_i seq_mac_gen_beat_o seq_mac_mask_i
+  seq_mac_mask_o seq_trk_ovf_ready_i seq_trk_ovf_ready_o tree_cache_update_hold_i
+  tree_cache_update_hold_o tree_cache_update_slot_i tree_cache_update_slot_o
+  tree_cache_walk_release_i tree_cache_walk_release_o trk_mac_mask_i trk_mac_mask_o
 }
 set handoff_ports(1700) {
-  chk_mac_mask_valid_i chk_mac_mask_valid_o ctrl_trk_wipe_i ctrl_trk_wipe_o mem_cache_aw_ready_i
-  mem_eng_aw_ready_o mem_seq_aw_ready_i mem_tree_aw_ready_i tree_cache_update_hold_i
-  tree_cache_update_hold_o tree_cache_walk_release_i tree_cache_walk_release_o tree_mac_gen_beat_i
-  tree_mac_gen_beat_o
+  cache_tree_verify_mshr_i cache_tree_verify_mshr_o trk_mac_gen_beat_i trk_mac_gen_beat_o
+  unit_ctrl_busy_i unit_ctrl_busy_o
 }
 set handoff_ports(1750) {
-  cache_mem_ar_o cache_tree_update_line_i cache_tree_update_line_o eng_mem_ar_i
-  mac_seq_mask_ready_i mac_seq_mask_ready_o pad_trk_ready_i pad_trk_ready_o seq_mem_ar_o
-  tree_mem_ar_o
+  cache_mem_ar_o eng_mem_ar_i mac_seq_gen_ready_i mac_seq_gen_ready_o mem_cache_aw_ready_i
+  mem_eng_aw_ready_o mem_seq_aw_ready_i mem_tree_aw_ready_i pad_seq_ready_i pad_seq_ready_o
+  pad_trk_ready_i pad_trk_ready_o seq_mem_ar_o seq_pad_req_i seq_pad_req_o tree_mem_ar_o
+  trk_ctrl_decrypted_lines_i trk_ctrl_decrypted_lines_o trk_pad_req_i trk_pad_req_o
 }
 set handoff_ports(1800) {
-  mac_tree_gen_ready_i mac_tree_gen_ready_o req_pad_valid_i req_pad_valid_o
+  cache_tree_update_entry_i cache_tree_update_entry_o cache_tree_update_valid_i
+  cache_tree_update_valid_o cache_tree_verify_line_i cache_tree_verify_line_o gen_mac_beat_valid_i
+  gen_mac_beat_valid_o mem_cache_ar_ready_i mem_eng_ar_ready_o mem_seq_ar_ready_i
+  mem_tree_ar_ready_i
 }
 set handoff_ports(1850) {
-  cache_mem_aw_o cache_mem_w_o eng_mem_aw_i eng_mem_w_i seq_mem_aw_o seq_mem_w_o tree_mem_aw_o
-  tree_mem_w_o
+  cache_mem_aw_o ctrl_trk_wipe_i ctrl_trk_wipe_o eng_mem_aw_i seq_mem_aw_o tree_mac_gen_beat_i
+  tree_mac_gen_beat_o tree_mem_aw_o
 }
 set handoff_ports(1900) {
-  cache_tree_fill_ready_i cache_tree_fill_ready_o mac_seq_gen_ready_i mac_seq_gen_ready_o
-  tree_cache_fill_i tree_cache_fill_o unit_ctrl_busy_i unit_ctrl_busy_o
+  cache_mem_w_o cache_tree_fill_ready_i cache_tree_fill_ready_o chk_mac_mask_i chk_mac_mask_o
+  eng_mem_w_i seq_mem_w_o tree_cache_fill_i tree_cache_fill_o tree_mem_w_o
 }
 set handoff_ports(1950) {
-  gen_mac_beat_valid_i gen_mac_beat_valid_o
+  cache_tree_update_line_i cache_tree_update_line_o
 }
-set handoff_ports(2000) {
-  cache_tree_update_level_i cache_tree_update_level_o pad_seq_ready_i pad_seq_ready_o
+set handoff_ports(2050) {
+  cache_tree_update_level_i cache_tree_update_level_o req_pad_req_i req_pad_req_o
 }
 set handoff_ports(2150) {
-  chk_mac_mask_i chk_mac_mask_o
-}
-set handoff_ports(2200) {
-  req_pad_req_i req_pad_req_o
-}
-set handoff_ports(2250) {
   gen_mac_beat_i gen_mac_beat_o
 }
 set handoff_ports(2300) {
-  cli_cache_req_i ctr_cache_req_o seq_cache_req_o tree_cache_req_o tree_cache_update_ready_i
-  tree_cache_update_ready_o tree_cache_verify_ready_i tree_cache_verify_ready_o trk_cache_req_o
+  cli_cache_req_i ctr_cache_req_o seq_cache_req_o tree_cache_req_o trk_cache_req_o
+}
+set handoff_ports(2350) {
+  tree_cache_update_ready_i tree_cache_update_ready_o tree_cache_verify_ready_i
+  tree_cache_verify_ready_o
 }
 set handoff_ports(2450) {
   tree_cache_update_pass_i tree_cache_update_pass_o tree_cache_verify_pass_i
