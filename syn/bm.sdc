@@ -72,7 +72,7 @@ set wire_early 0
 # syntheses of each unit alone, under looser and tighter budgets. We made the smallest slack over
 # all borders and chains as large as it could be, then the next smallest, and so on, with the
 # block's ports as stated, and rounded to 50 ps. Pass-through units whose logic is a gate or two
-# (the glue and the shares) were held to their own delay plus 60 ps for their port buffers, so
+# (the glue and the shares) were held to their own delay plus 100 ps for their port buffers, so
 # a chain that is short of time is never charged to them.
 # Nets not listed take the default. Both ends of a net are listed under the same time, and the
 # border check (syn/budget_check.py) fails where they are not.
@@ -108,17 +108,16 @@ set handoff_ports(800) {
 set handoff_ports(850) {
   cache_cli_req_ready_o cache_ctr_req_ready_i cache_seq_req_ready_i cache_tree_req_ready_i
   cache_trk_req_ready_i ctrl_pad_key_load_i ctrl_pad_key_load_o tree_cache_verify_prefer_mshr_i
-  tree_cache_verify_prefer_mshr_o trk_ctrl_idle_i trk_ctrl_idle_o trk_mem_ar_i trk_mem_ar_o
-  trk_mem_ar_valid_i trk_mem_ar_valid_o
+  tree_cache_verify_prefer_mshr_o trk_mem_ar_i trk_mem_ar_o trk_mem_ar_valid_i trk_mem_ar_valid_o
 }
 set handoff_ports(900) {
-  eng_ctrl_idle_i eng_ctrl_idle_o mac_chk_result_valid_o mac_seq_result_valid_i
-  mac_trk_result_valid_i src_ctrl_validated_lines_i trk_ctr_req_i trk_ctr_req_o
-  trk_mac_tag_valid_i trk_mac_tag_valid_o
+  mac_chk_result_valid_o mac_gen_rsp_i mac_gen_rsp_o mac_gen_valid_i mac_gen_valid_o
+  mac_seq_result_valid_i mac_trk_result_valid_i src_ctrl_validated_lines_i trk_ctr_req_i
+  trk_ctr_req_o trk_ctrl_idle_i trk_ctrl_idle_o trk_mac_tag_valid_i trk_mac_tag_valid_o
+  trk_mem_pass_rready_i trk_mem_pass_rready_o
 }
 set handoff_ports(950) {
-  mac_gen_rsp_i mac_gen_rsp_o mac_gen_valid_i mac_gen_valid_o trk_mac_open_valid_i
-  trk_mac_open_valid_o trk_mem_pass_rready_i trk_mem_pass_rready_o
+  eng_ctrl_idle_i eng_ctrl_idle_o trk_mac_open_valid_i trk_mac_open_valid_o
 }
 set handoff_ports(1000) {
   cache_cli_rsp_o cache_cli_rsp_valid_o cache_ctr_rsp_i cache_ctr_rsp_valid_i cache_mem_ar_valid_o
@@ -129,18 +128,20 @@ set handoff_ports(1000) {
   trk_mac_tag_slot_i trk_mac_tag_slot_o
 }
 set handoff_ports(1100) {
-  cache_tree_line_valid_i cache_tree_line_valid_o ctrl_mac_zeroize_i ctrl_pad_zeroize_i
-  ctrl_zeroize_i ctrl_zeroize_o pad_rsp_o pad_seq_rsp_i pad_trk_rsp_i
+  cache_tree_line_valid_i cache_tree_line_valid_o pad_rsp_o pad_seq_rsp_i pad_trk_rsp_i
+  seq_mac_tag_valid_i seq_mac_tag_valid_o
 }
 set handoff_ports(1150) {
-  mac_chk_mask_ready_i mac_chk_mask_ready_o mac_chk_result_slot_o mac_seq_result_slot_i
-  mac_trk_result_slot_i pad_rsp_valid_o pad_seq_valid_i pad_trk_valid_i seq_mac_mask_valid_i
-  seq_mac_mask_valid_o seq_mac_tag_valid_i seq_mac_tag_valid_o trk_ctr_valid_i trk_ctr_valid_o
+  ctrl_mac_zeroize_i ctrl_pad_zeroize_i ctrl_zeroize_i ctrl_zeroize_o mac_chk_mask_ready_i
+  mac_chk_mask_ready_o mac_chk_result_slot_o mac_seq_result_slot_i mac_trk_result_slot_i
+  pad_rsp_valid_o pad_seq_valid_i pad_trk_valid_i seq_mac_mask_valid_i seq_mac_mask_valid_o
+  trk_ctr_valid_i trk_ctr_valid_o
 }
 set handoff_ports(1200) {
   cache_ctrl_fault_valid_o cache_tree_held_i cache_tree_held_o mac_trk_gen_rsp_i mac_trk_gen_rsp_o
   mac_trk_gen_valid_i mac_trk_gen_valid_o seq_ctrl_fault_valid_o seq_mac_gen_valid_i
   seq_mac_gen_valid_o src_ctrl_fault_valid_i tree_ctrl_fault_valid_o trk_ctrl_fault_valid_o
+  trk_mac_mask_valid_i trk_mac_mask_valid_o
 }
 set handoff_ports(1250) {
   cache_mem_w_valid_o cache_tree_update_wait_level_i cache_tree_update_wait_level_o
@@ -148,7 +149,6 @@ set handoff_ports(1250) {
   eng_mem_w_valid_i mac_chk_result_match_o mac_seq_gen_rsp_i mac_seq_gen_rsp_o
   mac_seq_result_match_i mac_tree_gen_rsp_i mac_tree_gen_rsp_o mac_trk_result_match_i
   mem_cache_b_i mem_eng_b_o mem_seq_b_i mem_tree_b_i seq_mem_w_valid_o tree_mem_w_valid_o
-  trk_mac_mask_valid_i trk_mac_mask_valid_o
 }
 set handoff_ports(1300) {
   cache_ctrl_fault_o chk_mac_open_slot_i chk_mac_open_slot_o chk_mac_tag_slot_i chk_mac_tag_slot_o
@@ -157,75 +157,75 @@ set handoff_ports(1300) {
   trk_mac_gen_valid_i trk_mac_gen_valid_o
 }
 set handoff_ports(1350) {
-  cli_cache_req_valid_i ctr_cache_req_valid_o mac_seq_open_ready_i mac_seq_open_ready_o
-  mac_seq_tag_ready_i mac_seq_tag_ready_o mem_cache_r_i mem_cache_r_valid_i mem_cache_w_ready_i
-  mem_data_r_valid_i mem_data_r_valid_o mem_eng_r_o mem_eng_r_valid_o mem_eng_w_ready_o
-  mem_seq_r_i mem_seq_r_index_i mem_seq_r_valid_i mem_seq_w_ready_i mem_tree_r_i
-  mem_tree_r_valid_i mem_tree_w_ready_i seq_cache_req_valid_o seq_mac_tag_i seq_mac_tag_o
-  seq_pad_valid_i seq_pad_valid_o tree_cache_fill_valid_i tree_cache_fill_valid_o
-  tree_cache_req_valid_o tree_cache_update_prefer_i tree_cache_update_prefer_o
-  tree_cache_verify_prefer_valid_i tree_cache_verify_prefer_valid_o trk_cache_req_valid_o
-  trk_mac_tag_i trk_mac_tag_o trk_mem_w_valid_i trk_mem_w_valid_o trk_pad_valid_i trk_pad_valid_o
+  cli_cache_req_valid_i ctr_cache_req_valid_o mac_gen_beat_ready_i mac_gen_beat_ready_o
+  mac_seq_open_ready_i mac_seq_open_ready_o mac_seq_tag_ready_i mac_seq_tag_ready_o mem_cache_r_i
+  mem_cache_r_valid_i mem_cache_w_ready_i mem_data_r_valid_i mem_data_r_valid_o mem_eng_r_o
+  mem_eng_r_valid_o mem_eng_w_ready_o mem_seq_r_i mem_seq_r_index_i mem_seq_r_valid_i
+  mem_seq_w_ready_i mem_tree_r_i mem_tree_r_valid_i mem_tree_w_ready_i seq_cache_req_valid_o
+  seq_mac_tag_i seq_mac_tag_o seq_pad_valid_i seq_pad_valid_o tree_cache_fill_valid_i
+  tree_cache_fill_valid_o tree_cache_req_valid_o tree_cache_update_prefer_i
+  tree_cache_update_prefer_o tree_cache_verify_prefer_valid_i tree_cache_verify_prefer_valid_o
+  trk_cache_req_valid_o trk_mac_tag_i trk_mac_tag_o trk_mem_w_valid_i trk_mem_w_valid_o
+  trk_pad_valid_i trk_pad_valid_o
 }
 set handoff_ports(1400) {
   cache_tree_update_wait_line_i cache_tree_update_wait_line_o chk_mac_tag_valid_i
-  chk_mac_tag_valid_o mac_gen_beat_ready_i mac_gen_beat_ready_o mac_trk_mask_ready_i
-  mac_trk_mask_ready_o mem_cache_b_valid_i mem_eng_b_valid_o mem_seq_b_valid_i mem_tree_b_valid_i
-  mem_trk_aw_ready_i mem_trk_aw_ready_o mem_trk_w_ready_i mem_trk_w_ready_o tree_mac_gen_valid_i
-  tree_mac_gen_valid_o trk_seq_ovf_valid_i trk_seq_ovf_valid_o
+  chk_mac_tag_valid_o mac_trk_mask_ready_i mac_trk_mask_ready_o mem_cache_b_valid_i
+  mem_eng_b_valid_o mem_seq_b_valid_i mem_tree_b_valid_i mem_trk_aw_ready_i mem_trk_aw_ready_o
+  mem_trk_w_ready_i mem_trk_w_ready_o tree_mac_gen_valid_i tree_mac_gen_valid_o
+  trk_seq_ovf_valid_i trk_seq_ovf_valid_o
 }
 set handoff_ports(1500) {
   cache_tree_evict_free_i cache_tree_evict_free_o cache_tree_verify_wait_i
   cache_tree_verify_wait_line_i cache_tree_verify_wait_line_o cache_tree_verify_wait_o
   chk_mac_mask_valid_i chk_mac_mask_valid_o ctrl_mac_key_i ctrl_mac_key_o ctrl_pad_key_i
   ctrl_pad_key_o ctrl_trk_accept_i ctrl_trk_accept_o mac_ctrl_key_ready_i mac_ctrl_key_ready_o
-  mac_seq_mask_ready_i mac_seq_mask_ready_o pad_ctrl_key_ready_i pad_ctrl_key_ready_o
-  pad_req_ready_i pad_req_ready_o tree_cache_slot_release_i tree_cache_slot_release_o
-  tree_cache_update_done_i tree_cache_update_done_o trk_mem_aw_i trk_mem_aw_o trk_mem_w_i
-  trk_mem_w_o trk_seq_ovf_page_i trk_seq_ovf_page_o
+  pad_ctrl_key_ready_i pad_ctrl_key_ready_o pad_req_ready_i pad_req_ready_o
+  tree_cache_slot_release_i tree_cache_slot_release_o tree_cache_update_done_i
+  tree_cache_update_done_o trk_mem_aw_i trk_mem_aw_o trk_mem_w_i trk_mem_w_o trk_seq_ovf_page_i
+  trk_seq_ovf_page_o
 }
 set handoff_ports(1550) {
-  cache_tree_line_data_i cache_tree_line_data_o ctrl_flush_i ctrl_flush_o mem_trk_ar_ready_i
-  mem_trk_ar_ready_o mem_trk_b_i mem_trk_b_o tree_cache_update_entry_i tree_cache_update_entry_o
-  trk_ctrl_wiping_i trk_ctrl_wiping_o
+  cache_tree_line_data_i cache_tree_line_data_o mac_seq_mask_ready_i mac_seq_mask_ready_o
+  mem_trk_ar_ready_i mem_trk_ar_ready_o mem_trk_b_i mem_trk_b_o tree_cache_update_entry_i
+  tree_cache_update_entry_o trk_ctrl_wiping_i trk_ctrl_wiping_o
 }
 set handoff_ports(1600) {
-  chk_mac_tag_i chk_mac_tag_o tree_cache_update_drop_i tree_cache_update_drop_o
+  ctrl_flush_i ctrl_flush_o tree_cache_update_drop_i tree_cache_update_drop_o
 }
 set handoff_ports(1650) {
-  mac_tree_gen_ready_i mac_tree_gen_ready_o mac_trk_gen_ready_i mac_trk_gen_ready_o
-  mem_mac_rbeat_slot_i mem_mac_rbeat_slot_o mem_mac_rbeat_valid_i mem_mac_rbeat_valid_o
-  req_pad_valid_i req_pad_valid_o seq_mac_gen_beat_i seq_mac_gen_beat_o seq_mac_mask_i
-  seq_mac_mask_o seq_trk_ovf_ready_i seq_trk_ovf_ready_o tree_cache_update_hold_i
+  chk_mac_tag_i chk_mac_tag_o mac_tree_gen_ready_i mac_tree_gen_ready_o mem_mac_rbeat_slot_i
+  mem_mac_rbeat_slot_o mem_mac_rbeat_valid_i mem_mac_rbeat_valid_o req_pad_valid_i req_pad_valid_o
+  seq_mac_gen_beat_i seq_mac_gen_beat_o seq_mac_mask_i seq_mac_mask_o tree_cache_update_hold_i
   tree_cache_update_hold_o tree_cache_update_slot_i tree_cache_update_slot_o
   tree_cache_walk_release_i tree_cache_walk_release_o trk_mac_mask_i trk_mac_mask_o
 }
 set handoff_ports(1700) {
-  cache_tree_verify_mshr_i cache_tree_verify_mshr_o trk_mac_gen_beat_i trk_mac_gen_beat_o
-  unit_ctrl_busy_i unit_ctrl_busy_o
+  cache_tree_verify_mshr_i cache_tree_verify_mshr_o mac_trk_gen_ready_i mac_trk_gen_ready_o
+  seq_trk_ovf_ready_i seq_trk_ovf_ready_o trk_mac_gen_beat_i trk_mac_gen_beat_o
 }
 set handoff_ports(1750) {
   cache_mem_ar_o eng_mem_ar_i mac_seq_gen_ready_i mac_seq_gen_ready_o mem_cache_aw_ready_i
-  mem_eng_aw_ready_o mem_seq_aw_ready_i mem_tree_aw_ready_i pad_seq_ready_i pad_seq_ready_o
-  pad_trk_ready_i pad_trk_ready_o seq_mem_ar_o seq_pad_req_i seq_pad_req_o tree_mem_ar_o
-  trk_ctrl_decrypted_lines_i trk_ctrl_decrypted_lines_o trk_pad_req_i trk_pad_req_o
+  mem_eng_aw_ready_o mem_seq_aw_ready_i mem_tree_aw_ready_i seq_mem_ar_o seq_pad_req_i
+  seq_pad_req_o tree_mem_ar_o trk_ctrl_decrypted_lines_i trk_ctrl_decrypted_lines_o trk_pad_req_i
+  trk_pad_req_o unit_ctrl_busy_i unit_ctrl_busy_o
 }
 set handoff_ports(1800) {
-  cache_tree_update_entry_i cache_tree_update_entry_o cache_tree_update_valid_i
-  cache_tree_update_valid_o cache_tree_verify_line_i cache_tree_verify_line_o gen_mac_beat_valid_i
-  gen_mac_beat_valid_o mem_cache_ar_ready_i mem_eng_ar_ready_o mem_seq_ar_ready_i
-  mem_tree_ar_ready_i
+  cache_tree_update_entry_i cache_tree_update_entry_o gen_mac_beat_valid_i gen_mac_beat_valid_o
+  mem_cache_ar_ready_i mem_eng_ar_ready_o mem_seq_ar_ready_i mem_tree_ar_ready_i pad_seq_ready_i
+  pad_seq_ready_o pad_trk_ready_i pad_trk_ready_o
 }
 set handoff_ports(1850) {
-  cache_mem_aw_o ctrl_trk_wipe_i ctrl_trk_wipe_o eng_mem_aw_i seq_mem_aw_o tree_mac_gen_beat_i
-  tree_mac_gen_beat_o tree_mem_aw_o
+  cache_mem_aw_o cache_tree_update_valid_i cache_tree_update_valid_o cache_tree_verify_line_i
+  cache_tree_verify_line_o ctrl_trk_wipe_i ctrl_trk_wipe_o eng_mem_aw_i seq_mem_aw_o
+  tree_mac_gen_beat_i tree_mac_gen_beat_o tree_mem_aw_o
 }
 set handoff_ports(1900) {
-  cache_mem_w_o cache_tree_fill_ready_i cache_tree_fill_ready_o chk_mac_mask_i chk_mac_mask_o
-  eng_mem_w_i seq_mem_w_o tree_cache_fill_i tree_cache_fill_o tree_mem_w_o
+  cache_mem_w_o cache_tree_fill_ready_i cache_tree_fill_ready_o eng_mem_w_i seq_mem_w_o
+  tree_cache_fill_i tree_cache_fill_o tree_mem_w_o
 }
 set handoff_ports(1950) {
-  cache_tree_update_line_i cache_tree_update_line_o
+  cache_tree_update_line_i cache_tree_update_line_o chk_mac_mask_i chk_mac_mask_o
 }
 set handoff_ports(2050) {
   cache_tree_update_level_i cache_tree_update_level_o req_pad_req_i req_pad_req_o
@@ -237,8 +237,10 @@ set handoff_ports(2300) {
   cli_cache_req_i ctr_cache_req_o seq_cache_req_o tree_cache_req_o trk_cache_req_o
 }
 set handoff_ports(2350) {
-  tree_cache_update_ready_i tree_cache_update_ready_o tree_cache_verify_ready_i
-  tree_cache_verify_ready_o
+  tree_cache_update_ready_i tree_cache_update_ready_o
+}
+set handoff_ports(2400) {
+  tree_cache_verify_ready_i tree_cache_verify_ready_o
 }
 set handoff_ports(2450) {
   tree_cache_update_pass_i tree_cache_update_pass_o tree_cache_verify_pass_i
