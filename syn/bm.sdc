@@ -53,7 +53,8 @@ set_clock_latency [expr {($tree_early + $tree_late) / 2}] [get_clocks clk_i]
 # The block's own ports face other blocks of the chip on the same clock and are budgeted the same
 # way. Its inputs are taken to come from registers in the neighbouring block (600 ps), and its
 # outputs must be valid by the default handoff time. The wire allowance then covers the route
-# from the neighbour to the unit pin inside the block.
+# from the neighbour to the unit pin inside the block, and the hold handoff below holds at these
+# ports too.
 #
 # The wire allowance covers a buffered route between two units placed next to each other. It is
 # not measured, because the top level is never laid out.
@@ -287,9 +288,11 @@ set_load 2.0 [all_outputs]
 # Unit reset
 #
 # Every unit's rst_ni comes straight from the output register of the reset synchronizer in
-# bm_top_glue, with no logic on the way, so it takes the handoff time of a registered block
-# input and a wire allowance of its own. The glue's layout times the driving side on its rst_no port, both ways. The allowance
-# covers a buffered route across the whole die, which no layout of a single unit sees.
+# bm_top_glue, with no logic on the way. It takes the registered handoff time of 600 ps and a
+# wire allowance of its own, which covers a buffered route across the whole die. The glue must
+# present the reset by 600 ps (output delay 2,227 ps) and every unit may assume it at 850 ps
+# (input delay 550 ps), which add up as for a data net. Hold is the same as for data. The glue's
+# layout times the driving side on its rst_no port, both ways.
 set reset_top_wire 250
 
 if {[llength [get_ports -quiet rst_no]] > 0} {
