@@ -5,29 +5,16 @@ set clock_period 2777
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
-# Clock tree range
-#
-# Every unit is laid out alone with its own clock tree, so the registers on the other side of a
-# port sit behind a tree that this layout does not see. We take every tree's insertion delay,
-# from the unit's clk_i pin to a register, to lie between tree_early and tree_late at either
-# corner, and the layout check (syn/pnr_check.py) fails a unit whose tree leaves that range. One
-# range serves both corners because the constraints cannot tell them apart, so it runs from the
-# smallest fast-corner tree to the largest slow-corner one. The top-level clock wiring is taken
-# to reach every unit's clk_i at the same time.
-set tree_early 50
-set tree_late 300
-
-# Port delays are given against a virtual clock whose source latency spans that range. A setup
-# check then launches the neighbour's data from the late end and captures it at the early end,
-# and a hold check does the opposite, so each layout is safe against any neighbour in the range.
+# Every unit is laid out alone with its own clock tree, and its ports are timed against a virtual
+# clock whose edge is the clock edge at the units' clk_i pins. The top-level clock wiring is taken
+# to reach every unit's clk_i at the same time. It is not measured, because the top level is
+# never laid out.
 create_clock -name clk_io -period $clock_period
-set_clock_latency -source -early $tree_early [get_clocks clk_io]
-set_clock_latency -source -late $tree_late [get_clocks clk_io]
 
-# Until the tree is built, the unit's own registers get the middle of the range as an ideal
+# Until the tree is built, the unit's own registers get a typical insertion delay as an ideal
 # latency. Once the clock is propagated after tree synthesis, the real insertion delay replaces
 # it.
-set_clock_latency [expr {($tree_early + $tree_late) / 2}] [get_clocks clk_i]
+set_clock_latency 175 [get_clocks clk_i]
 
 # Border budgets
 #
@@ -36,14 +23,14 @@ set_clock_latency [expr {($tree_early + $tree_late) / 2}] [get_clocks clk_i]
 # receiving unit may assume it at its input a wire allowance later. For a net with handoff time
 # T the two sides get
 #
-#   output, driving unit    set_output_delay -max (period + tree_early - T)
-#   input, receiving unit   set_input_delay -max (T + wire - tree_late)
+#   output, driving unit    set_output_delay -max (period - T)
+#   input, receiving unit   set_input_delay -max (T + wire)
 #
-# and the two delays add up to period + wire - (tree_late - tree_early), which is exactly what
-# the real path has left once the wire and the worst skew between two trees in the range are
-# taken off. For example a net with the default handoff time of 1,450 ps gives its driver
-# 1,150 ps behind a late tree and its receiver 1,227 ps in front of an early one, which with the
-# 150 ps wire and the 250 ps skew fills the period.
+# and the two delays add up to period + wire. Each layout times its side from its own
+# propagated clock tree, so the real path is covered whatever the two trees are. A driver with a
+# late tree has that much less time before T, and a receiver with a late tree that much more
+# after T + wire. For example a net with the default handoff time of 1,450 ps leaves 1,177 ps
+# after the 150 ps wire for the receiver's logic up to an edge at its clk_i pin.
 #
 # A unit that passes a net straight through (the downstream R channel through the memory port,
 # a request through one of the shares, a busy flag through the glue) is held between the handoff
@@ -63,7 +50,10 @@ set wire_late 150
 # Hold uses one handoff time for every net, so a pass-through unit, whose logic can only delay a
 # change, needs no hold budget of its own. A driving unit must hold its outputs until
 # hold_handoff after the edge, and a receiving unit may assume its inputs hold that long, with no
-# wire delay counted. The two minimum delays add up to tree_late - tree_early, the worst skew.
+# wire delay counted:
+#
+#   output, driving unit    set_output_delay -min (-hold_handoff)
+#   input, receiving unit   set_input_delay -min (hold_handoff + wire_early)
 set hold_handoff 80
 set wire_early 0
 
@@ -249,8 +239,8 @@ set handoff_ports(2450) {
 }
 
 proc set_port_budget {ports handoff_time} {
-  upvar clock_period clock_period tree_early tree_early tree_late tree_late wire_late wire_late
-  upvar hold_handoff hold_handoff wire_early wire_early
+  upvar clock_period clock_period wire_late wire_late hold_handoff hold_handoff
+  upvar wire_early wire_early
   set inputs {}
   set outputs {}
   foreach port $ports {
@@ -261,13 +251,12 @@ proc set_port_budget {ports handoff_time} {
     }
   }
   if {[llength $inputs] > 0} {
-    set_input_delay -clock clk_io -max [expr {$handoff_time + $wire_late - $tree_late}] $inputs
-    set_input_delay -clock clk_io -min [expr {$hold_handoff + $wire_early - $tree_early}] $inputs
+    set_input_delay -clock clk_io -max [expr {$handoff_time + $wire_late}] $inputs
+    set_input_delay -clock clk_io -min [expr {$hold_handoff + $wire_early}] $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -clock clk_io -max [expr {$clock_period + $tree_early - $handoff_time}] \
-      $outputs
-    set_output_delay -clock clk_io -min [expr {$tree_late - $hold_handoff}] $outputs
+    set_output_delay -clock clk_io -max [expr {$clock_period - $handoff_time}] $outputs
+    set_output_delay -clock clk_io -min [expr {-$hold_handoff}] $outputs
   }
 }
 
@@ -290,21 +279,21 @@ set_load 2.0 [all_outputs]
 # Every unit's rst_ni comes straight from the output register of the reset synchronizer in
 # bm_top_glue, with no logic on the way. It takes the registered handoff time of 600 ps and a
 # wire allowance of its own, which covers a buffered route across the whole die. The glue must
-# present the reset by 600 ps (output delay 2,227 ps) and every unit may assume it at 850 ps
-# (input delay 550 ps), which add up as for a data net. Hold is the same as for data. The glue's
+# present the reset by 600 ps (output delay 2,177 ps) and every unit may assume it at 850 ps
+# (input delay 850 ps), which add up as for a data net. Hold is the same as for data. The glue's
 # layout times the driving side on its rst_no port, both ways.
 set reset_top_wire 250
 
 if {[llength [get_ports -quiet rst_no]] > 0} {
   # The glue's rst_ni is the chip's reset pin, which the synchronizer takes asynchronously
   set_false_path -from [get_ports rst_ni]
-  set_output_delay -clock clk_io -max [expr {$clock_period + $tree_early - $handoff_block_input}] \
+  set_output_delay -clock clk_io -max [expr {$clock_period - $handoff_block_input}] \
     [get_ports rst_no]
-  set_output_delay -clock clk_io -min [expr {$tree_late - $hold_handoff}] [get_ports rst_no]
+  set_output_delay -clock clk_io -min [expr {-$hold_handoff}] [get_ports rst_no]
 } else {
-  set_input_delay -clock clk_io -max [expr {$handoff_block_input + $reset_top_wire - $tree_late}] \
+  set_input_delay -clock clk_io -max [expr {$handoff_block_input + $reset_top_wire}] \
     [get_ports rst_ni]
-  set_input_delay -clock clk_io -min [expr {$hold_handoff - $tree_early}] [get_ports rst_ni]
+  set_input_delay -clock clk_io -min [expr {$hold_handoff + $wire_early}] [get_ports rst_ni]
 }
 
 # The reset net has no buffer tree until placement, so only data pins are timed before it.

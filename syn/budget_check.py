@@ -20,8 +20,8 @@ class CheckError(Exception):
 
 def sdc_numbers(text):
     numbers = {}
-    for name in ("clock_period", "tree_early", "tree_late", "wire_late", "hold_handoff",
-                 "wire_early", "reset_top_wire", "handoff_default", "handoff_block_input"):
+    for name in ("clock_period", "wire_late", "hold_handoff", "wire_early", "reset_top_wire",
+                 "handoff_default", "handoff_block_input"):
         match = re.search(rf"^set {name} (-?[0-9]+)\s*$", text, re.MULTILINE)
         if not match:
             raise CheckError(f"{SDC}: no 'set {name}'")
@@ -131,29 +131,32 @@ def main():
     for port in sorted(set(port_time) - seen_ports):
         failures.append(f"{port} is listed under {port_time[port]} but is no unit port")
 
-    # Budget pair of each handoff time in use
+    # Budget pair of each handoff time in use: what the driver has from the edge, and what the
+    # receiver has left after the wire
     period = numbers["clock_period"]
-    skew = numbers["tree_late"] - numbers["tree_early"]
+    wire = numbers["wire_late"]
     print(f"{'handoff':>8} {'out max':>8} {'in max':>8} {'sum':>6} {'driver':>7} {'receiver':>8}")
     for time in sorted(used_times):
-        output_max = period + numbers["tree_early"] - time
-        input_max = time + numbers["wire_late"] - numbers["tree_late"]
-        if output_max + input_max != period + numbers["wire_late"] - skew:
+        output_max = period - time
+        input_max = time + wire
+        if output_max + input_max != period + wire:
             failures.append(f"handoff {time}: setup delays do not add up")
         print(f"{time:>8} {output_max:>8} {input_max:>8} {output_max + input_max:>6} "
-              f"{time - numbers['tree_late']:>7} {period - input_max - skew:>8}")
+              f"{time:>7} {period - input_max:>8}")
 
-    hold_output = numbers["tree_late"] - numbers["hold_handoff"]
-    hold_input = numbers["hold_handoff"] + numbers["wire_early"] - numbers["tree_early"]
+    hold_output = -numbers["hold_handoff"]
+    hold_input = numbers["hold_handoff"] + numbers["wire_early"]
     print(f"hold: output min {hold_output}, input min {hold_input}, sum {hold_output + hold_input}"
-          f" against a tree skew of {skew} and an early wire of {numbers['wire_early']}")
-    if hold_output + hold_input != skew + numbers["wire_early"]:
+          f" with an early wire of {numbers['wire_early']}")
+    if hold_output + hold_input != numbers["wire_early"]:
         failures.append("hold delays do not add up")
 
-    reset_input = numbers["handoff_block_input"] + numbers["reset_top_wire"] - numbers["tree_late"]
-    reset_output = period + numbers["tree_early"] - numbers["handoff_block_input"]
+    reset_output = period - numbers["handoff_block_input"]
+    reset_input = numbers["handoff_block_input"] + numbers["reset_top_wire"]
     print(f"reset: glue output max {reset_output}, unit input max {reset_input}, "
           f"sum {reset_output + reset_input} with a wire of {numbers['reset_top_wire']}")
+    if reset_output + reset_input != period + numbers["reset_top_wire"]:
+        failures.append("reset delays do not add up")
 
     for failure in failures:
         print(f"FAIL   {failure}")
