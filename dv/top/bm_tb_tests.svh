@@ -2012,6 +2012,7 @@ class bm_tb_tests;
       "fail_withdraws_writebacks": fail_withdraws_writebacks();
       "decrypted_counter": decrypted_counter();
       "mode_change_traffic": mode_change_traffic();
+      "fail_reenc_aw": fail_reenc_aw();
       default: env.check(0, "test name", $sformatf("unknown test %s", name));
     endcase
     env.wait_idle();

@@ -1118,3 +1118,180 @@ task reenc_random();
   read_all(lines);
   check_no_fault("reenc_random");
 endtask
+
+// fail_i around the first AW of a sequencer write
+
+// Sequencer write of a line since a cycle, from the memory's records, or null
+function bm_tb_mem_write sequencer_write(line_t line, longint first);
+  foreach (env.mem.engine_writes[i]) begin
+    bm_tb_mem_write w = env.mem.engine_writes[i];
+    if (w.id[6:4] == 3'd2 && line_of(w.addr) == line && w.accepted >= first) return w;
+  end
+  return null;
+endfunction
+
+// Line 4 of the page is driven to minor 127 beside lines 0 to 31, and its next write starts the
+// re-encryption. The memory holds every line read of the re-encryption except line 1's, so the
+// sequencer's first AW is line 1's. Returns the cycle of the RLAST of line 1's read, or -1.
+task fail_reenc_aw_setup(string name, int page, output longint start, output longint returned);
+  line_t lines[$];
+  line_t hot_only[$];
+  line_t hot = page_line(page, 4);
+  int unsigned waited = 0;
+  returned = -1;
+  for (int j = 0; j < 32; j++) lines.push_back(page_line(page, j));
+  hot_only.push_back(hot);
+  reenc_protect();
+  env.apb.write_ok(REG_IRQ_ENABLE, 32'h4);
+  quick_memory();
+  write_all(lines);
+  raise_minors(hot_only, 126);
+  env.check(counter_of(hot) == {48'd0, 7'd127}, {name, ", minor 127"}, {
+            "line 4 under ", counter_text(hot)});
+  for (int j = 0; j < 64; j++) if (j != 1) env.mem.hold_r_line[page_line(page, j)] = 1;
+
+  // A fixed latency keeps the sequencer's timing the same from round to round
+  env.mem.latency_min = 16;
+  env.mem.latency_max = 16;
+  note_page(page);
+  start = env.cycle;
+  send(write_line(hot, any_id()));
+
+  // RLAST of line 1's read
+  while (returned < 0 && waited++ < 10_000) begin
+    env.wait_cycles(1);
+    foreach (env.mem.engine_reads[i]) begin
+      bm_tb_mem_read r = env.mem.engine_reads[i];
+      if (sequencer_read(r, page, start) && line_of(r.addr) == page_line(page, 1) && r.last >= 0)
+        returned = r.last;
+    end
+  end
+  env.check(returned >= 0, {name, ", line 1 read"}, $sformatf(
+            "sequencer read of line 1 returned at cycle %0d", returned));
+endtask
+
+// Every sequencer AW since a cycle has its four W beats and its B
+function int unsigned sequencer_writes_open(longint first, output int unsigned total);
+  int unsigned open = 0;
+  total = 0;
+  foreach (env.mem.engine_writes[i]) begin
+    bm_tb_mem_write w = env.mem.engine_writes[i];
+    if (w.id[6:4] != 3'd2 || w.accepted < first) continue;
+    total++;
+    if (w.last_w < 0 || w.data.size() != 4 || w.done < 0) open++;
+  end
+  return open;
+endfunction
+
+// The memory holds every line read of a re-encryption but line 1's, and AWREADY stays high.
+// Round 0 runs without a fail and measures the cycles from the RLAST of line 1's read to the
+// first offer of line 1's AW. The later rounds, each after a reset, raise fail_i so that the
+// first fail cycle falls from eight cycles before that offer to four after it. In every round
+// each sequencer AW must get its four W beats and its B, every request its one response, and the
+// fail drain must end in time.
+task fail_reenc_aw();
+  int page = 61;
+  line_t target = page_line(page, 1);
+  longint gap = -1;
+  int unsigned offered_before = 0;
+  int unsigned not_offered = 0;
+  for (int round = 0; round <= 13; round++) begin
+    string name = $sformatf("fail_reenc_aw round %0d", round);
+    int offset = round - 9;
+    longint start;
+    longint returned;
+    longint raise_cycle;
+    longint first_fail;
+    longint last_response;
+    int unsigned open;
+    int unsigned total;
+    int unsigned waited = 0;
+    int unsigned late = 0;
+    bm_tb_mem_write line_write;
+    env.sb.keep_log = 1;
+    env.sb.accepted_log.delete();
+    fail_reenc_aw_setup(name, page, start, returned);
+    if (returned < 0) return;
+
+    // Offer of line 1's AW without a fail, AWREADY high, so the handshake is the first offer
+    if (round == 0) begin
+      while ((line_write = sequencer_write(target, start)) == null && waited++ < 2000)
+        env.wait_cycles(1);
+      env.check(line_write != null, {name, ", line 1 written"}, "sequencer AW of line 1 seen");
+      if (line_write == null) return;
+      gap = line_write.accepted - returned;
+      $display("%s: line 1's AW offered %0d cycles after its read data returned", name, gap);
+      env.mem.hold_r_line.delete();
+      env.wait_idle();
+      env.wait_engine_quiet();
+      open = sequencer_writes_open(start, total);
+      env.check(total == 64 && open == 0, {name, ", sequencer writes"}, $sformatf(
+                "%0d of %0d AWs without all W beats or B", open, total));
+      env.apply_reset($urandom_range(8, 1));
+      continue;
+    end
+
+    // fail_i set now is sampled at the edge that ends the next cycle, three cycles before the
+    // first fail cycle
+    env.sb.fail_possible = 1;
+    while (env.cycle < returned + gap + offset - 4) env.wait_cycles(1);
+    raise_cycle = env.cycle;
+    env.keys.vif.fail = 1;
+    first_fail = raise_cycle + 4;
+    wait_fail_irq(100);
+    env.check(fail_irq_seen >= 0, {name, ", fail interrupt"}, $sformatf(
+              "fail_i raised at cycle %0d, interrupt seen at %0d", raise_cycle, fail_irq_seen));
+
+    // The held reads are let out, so the block can take their data and drain
+    env.wait_cycles(50);
+    env.mem.hold_r_line.delete();
+    wait_fail_drain(5000);
+    waited = 0;
+    while (sequencer_writes_open(start, total) > 0 && waited++ < 1000) env.wait_cycles(1);
+    open = sequencer_writes_open(start, total);
+    line_write = sequencer_write(target, start);
+    if (line_write == null) not_offered++;
+    else if (line_write.accepted < first_fail) offered_before++;
+    $display(
+        "%s: first fail cycle %0d cycles after line 1's offer without a fail (%0d by the interrupt), line 1's AW %s, %0d sequencer AWs",
+        name, first_fail - (returned + gap), first_fail_cycle() - (returned + gap),
+        line_write == null ? "not offered" : $sformatf(
+        "taken at %0d, W beats %0d, B at %0d",
+        line_write.accepted - first_fail,
+        line_write.data.size(),
+        line_write.done < 0 ? -1 : line_write.done - first_fail
+        ), total);
+    env.check(open == 0, {name, ", sequencer writes complete"}, $sformatf(
+              "%0d of %0d sequencer AWs without four W beats and a B", open, total));
+
+    // One response each, in flight ones within 64 cycles of the first fail cycle, and CHANGING
+    // clear within 200 cycles of the last response on either port (plus one STATUS poll)
+    last_response = env.sb.last_progress;
+    foreach (env.mem.engine_reads[i])
+    if (env.mem.engine_reads[i].last > last_response) last_response = env.mem.engine_reads[i].last;
+    foreach (env.mem.engine_writes[i])
+    if (env.mem.engine_writes[i].done > last_response) last_response = env.mem.engine_writes[i].done;
+    foreach (env.sb.accepted_log[i]) begin
+      bm_tb_req q = env.sb.accepted_log[i];
+      if (q.accept_cycle <= first_fail && (q.done_cycle == 0 || q.done_cycle > first_fail + 64))
+        late++;
+    end
+    env.check(env.sb.outstanding() == 0 && late == 0, {name, ", responses"}, $sformatf(
+              "%0d requests outstanding, %0d in flight at the fail answered late", env.sb.outstanding(),
+              late));
+    env.check(fail_drained >= 0 && fail_drained - last_response <= 208, {name, ", fail drain"},
+              $sformatf(
+              "STATUS.CHANGING read 0 at cycle %0d, last response on the ports at %0d",
+              fail_drained,
+              last_response
+              ));
+    env.sb.keep_log = 0;
+    env.keys.vif.fail = 0;
+    leave_fail(name);
+  end
+  env.check(gap >= 0 && offered_before > 0 && not_offered > 0, "fail_reenc_aw, sweep", $sformatf(
+            "%0d rounds with line 1's AW offered before the first fail cycle, %0d with none offered",
+            offered_before,
+            not_offered
+            ));
+endtask
