@@ -62,6 +62,10 @@ class bm_tb_memory;
   int unsigned ready_percent = 100;
   int unsigned valid_percent = 100;
 
+  // With any_order set, the next burst is drawn from every ready read whose ID has nothing older
+  // pending, instead of the oldest of them
+  bit any_order;
+
   // AWREADY stays low while an engine write is offered, so that write-backs queue inside the block
   bit hold_engine_aw;
 
@@ -499,15 +503,20 @@ class bm_tb_memory;
     end
   endfunction
 
-  // Oldest ready entry whose ID has nothing older pending
+  // Oldest ready entry whose ID has nothing older pending, or any such entry with any_order
   function int pick_read();
     bit seen[bit [7:0]];
+    int ready[$];
     foreach (reads[i]) begin
       bit held = reads[i].id[7] && hold_r_line.exists(line_of(reads[i].addr));
-      if (!seen.exists(reads[i].id) && reads[i].ready_at <= cycle && !held) return i;
+      if (!seen.exists(reads[i].id) && reads[i].ready_at <= cycle && !held) begin
+        if (!any_order) return i;
+        ready.push_back(i);
+      end
       seen[reads[i].id] = 1;
     end
-    return -1;
+    if (ready.size() == 0) return -1;
+    return ready[$urandom_range(ready.size() - 1)];
   endfunction
 
   function int pick_write();
