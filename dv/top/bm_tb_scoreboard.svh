@@ -87,6 +87,7 @@ class bm_tb_scoreboard;
   bit measure_beats;
   int unsigned beat_count;
   longint first_beat = -1;
+  longint first_ar = -1;
   int unsigned w_beats;
   longint first_w = -1;
   longint last_w;
@@ -203,6 +204,7 @@ class bm_tb_scoreboard;
   function void accept(bm_tb_req q);
     line_t lines[$];
     q.seq = ++accepted;
+    if (measure_beats && !q.write && first_ar < 0) first_ar = q.accept_cycle;
     update_mode(q.accept_cycle);
     if (sync_pending && mode == MODE_BYPASS) sync_from_memory();
     q.cls  = classify(q);
@@ -378,6 +380,12 @@ class bm_tb_scoreboard;
       if (resp != RESP_OKAY) error_responses++;
       note_latency(q, resp);
     end
+  endfunction
+
+  // Read beats measured over the cycles from the first AR handshake to the last RLAST
+  function real stream_share();
+    if (first_ar < 0 || beat_count == 0) return 0.0;
+    return real'(beat_count) / real'(last_beat - first_ar + 1);
   endfunction
 
   function void check_read_beat(bm_tb_req q, bit [127:0] data, bit [1:0] resp);

@@ -73,27 +73,105 @@ endfunction
 
 // Cold sequential reads
 
-// Writes of a footprint, eight lines a page at a stride of one MAC line, so that its MAC
-// lines fill every set of the cache
-function void stream_spread(ref line_t lines[$], input int first_page, input int pages);
-  lines.delete();
+// A read and a write of one line on each of a number of other pages. The pages are nine apart,
+// so that their counter blocks and level-1 nodes reach every set of the cache, and the line
+// moves through the page, so that the MAC lines do too. The reads come first, so that the
+// writes leave the cache full of dirty lines.
+task stream_other_traffic(int first_page, int pages);
+  line_t others[$];
   for (int p = 0; p < pages; p++)
-  for (int j = 0; j < 8; j++) lines.push_back(cfg.page_line(64'(first_page + p), 8 * j));
+    others.push_back(cfg.page_line(64'(first_page + 9 * p), 8 * (p % 8)));
+  others.shuffle();
+  foreach (others[i]) send(read_line(others[i], any_id()), 32);
+  others.shuffle();
+  foreach (others[i]) send(write_line(others[i], any_id()), 32);
+  env.wait_idle();
+endtask
+
+// Metadata of the stream: its MAC lines, counter blocks and the tree nodes above its pages
+function bit stream_metadata(line_t line, int unsigned stream_lines);
+  longint unsigned node;
+  int level;
+  if (cfg.is_mac_line(line)) return line < cfg.mac_line(cfg.region_line(stream_lines));
+  level = cfg.level_of(line, node);
+  if (level < 0) return 0;
+  return (node << (3 * level)) < 64'(stream_lines / 64);
 endfunction
 
-// The stream is written first, then pushed out of the cache by writes to two other quarters of
-// the region and reads of the first of them. The reads leave the cache full of clean metadata
-// of other pages, so the measured reads start with nothing of theirs on chip and cause few
-// write-backs.
+// Valid, dirty and stream-owned lines on chip, from the cache view, and the first owned line
+function void stream_cache_census(int unsigned stream_lines, output int unsigned ways,
+                                  output int unsigned valid, output int unsigned dirty,
+                                  output int unsigned owned, output line_t first_owned);
+  ways  = 0;
+  valid = 0;
+  dirty = 0;
+  owned = 0;
+  first_owned = '0;
+  if (tree_view == null) return;
+  for (int set = 0; set < int'(tree_view.sets()); set++)
+  for (int way = 0; way < 4; way++) begin
+    bit line_dirty;
+    line_t line;
+    ways++;
+    if (!tree_view.way_line(set, way, line_dirty, line)) continue;
+    valid++;
+    dirty += line_dirty;
+    if (!stream_metadata(line, stream_lines)) continue;
+    if (owned++ == 0) first_owned = line;
+  end
+endfunction
+
+// Tree-node reads during the stream per level, all of them and those of the stream's own nodes
+function void stream_node_levels(int unsigned stream_lines, output string text,
+                                 output int unsigned own_reads);
+  int unsigned reads[int];
+  int unsigned own[int];
+  int unsigned nodes[int];
+  own_reads = 0;
+  text = "";
+  foreach (stream_node_seen[line]) begin
+    longint unsigned node;
+    int level = cfg.level_of(line, node);
+    bit mine;
+    if (level < 1) continue;
+    mine = (node << (3 * level)) < 64'(stream_lines / 64);
+    reads[level] = (reads.exists(level) ? reads[level] : 0) + stream_node_seen[line];
+    nodes[level] = (nodes.exists(level) ? nodes[level] : 0) + 1;
+    if (mine) begin
+      own[level] = (own.exists(level) ? own[level] : 0) + stream_node_seen[line];
+      own_reads += stream_node_seen[line];
+    end
+  end
+  for (int level = 1; level < int'(cfg.depth()); level++)
+    text = {
+      text,
+      $sformatf(
+          "%slevel %0d: %0d reads of %0d nodes, %0d of the stream's own",
+          level > 1 ? ", " : "",
+          level,
+          reads.exists(level) ? reads[level] : 0,
+          nodes.exists(level) ? nodes[level] : 0,
+          own.exists(level) ? own[level] : 0
+      )
+    };
+endfunction
+
+// The stream is written first. Reads and writes of other pages then leave the cache full of their
+// metadata, dirty lines included, so the measured reads start with nothing of theirs on chip and
+// push dirty lines out as they run. The memory returns ready reads of different IDs in any order.
 task throughput_cold();
   line_t lines[$];
-  line_t first_spread[$];
-  line_t second_spread[$];
   int unsigned stream_lines = 8192;
   int unsigned stream_pages = stream_lines / 64;
   int unsigned level1_nodes = 0;
   int unsigned mac_lines = 0;
   int unsigned ctr_blocks = 0;
+  int unsigned ways, valid, dirty, owned;
+  line_t first_owned;
+  longint unsigned node;
+  int quarters[3] = '{2, 3, 1};
+  int unsigned own_node_reads;
+  string levels;
   real fraction;
   longint cycles;
 
@@ -101,25 +179,46 @@ task throughput_cold();
   for (int i = 0; i < int'(stream_lines); i++) lines.push_back(cfg.region_line(i));
   write_all(lines, 32);
 
-  stream_spread(first_spread, int'(cfg.pages() / 2), 256);
-  stream_spread(second_spread, int'(cfg.pages() * 3 / 4), 256);
-  write_all(first_spread, 32);
-  write_all(second_spread, 32);
-  read_all(first_spread, 32);
-  env.wait_engine_quiet();
+  // 768 requests to 384 pages of another quarter of the region. The replacement policy is the
+  // design's own, so a line of the stream can stay behind, and we then repeat on another
+  // quarter, at most twice.
+  for (int round = 0; round < 3 && (round == 0 || owned > 0); round++) begin
+    stream_other_traffic(int'(cfg.pages() / 4 * quarters[round]), 384);
+    env.wait_engine_quiet();
+    stream_cache_census(stream_lines, ways, valid, dirty, owned, first_owned);
+    $display("cold sequential reads: %0d requests to other pages, %0d of the stream's lines on chip",
+             768 * (round + 1), owned);
+  end
+  env.check(ways > 0 && valid == ways && dirty > 0 && owned == 0, "cache before the stream",
+            $sformatf(
+            "%0d of %0d ways valid, %0d dirty, %0d holding the stream's metadata (first %h, level %0d)",
+            valid,
+            ways,
+            dirty,
+            owned,
+            first_owned,
+            cfg.level_of(first_owned, node)
+            ));
 
   // Measured stream
+  default_latency();
+  env.mem.ready_percent = 100;
+  env.mem.valid_percent = 100;
+  env.mem.any_order = 1;
+  env.master.ready_percent = 100;
   stream_start();
   env.sb.beat_count = 0;
   env.sb.first_beat = -1;
+  env.sb.first_ar = -1;
   env.sb.measure_beats = 1;
   foreach (lines[i]) send(read_line(lines[i], 6'(i % 8)), 64);
   env.wait_idle();
   env.sb.measure_beats = 0;
   stream_counting = 0;
+  env.mem.any_order = 0;
 
-  cycles = env.sb.last_beat - env.sb.first_beat + 1;
-  fraction = real'(env.sb.beat_count) / real'(cycles);
+  cycles = env.sb.last_beat - env.sb.first_ar + 1;
+  fraction = env.sb.stream_share();
   // Metadata of the stream fetched at least once, prefetches beyond it aside
   for (int i = 0; i < int'(stream_lines); i += 8)
     if (stream_mac_seen.exists(cfg.mac_line(lines[i]))) mac_lines++;
@@ -127,12 +226,15 @@ task throughput_cold();
     if (stream_ctr_seen.exists(cfg.ctr_line(lines[i]))) ctr_blocks++;
   for (int k = 0; k < int'(stream_pages) / 8; k++)
     if (stream_node_seen.exists(cfg.tree_line(1, 64'(k)))) level1_nodes++;
-  $display("cold sequential reads: %0d beats in %0d cycles, %0.1f%% of the upstream peak",
-           env.sb.beat_count, cycles, 100.0 * fraction);
+  stream_node_levels(stream_lines, levels, own_node_reads);
   $display(
-      "cold sequential reads: downstream %0d data lines, %0d MAC lines, %0d counter blocks, %0d tree nodes, %0d other, %0d engine writes",
-      stream_data_reads, stream_mac_reads, stream_ctr_reads, stream_tree_reads, stream_other_reads,
-      stream_engine_writes);
+      "cold sequential reads: %0d beats in %0d cycles from the first AR to the last RLAST, %0.1f%% of the upstream peak",
+      env.sb.beat_count, cycles, 100.0 * fraction);
+  $display(
+      "cold sequential reads: downstream %0d data lines, %0d MAC lines, %0d counter blocks, %0d tree nodes (%0d of the stream's own), %0d other, %0d engine writes",
+      stream_data_reads, stream_mac_reads, stream_ctr_reads, stream_tree_reads, own_node_reads,
+      stream_other_reads, stream_engine_writes);
+  $display("cold sequential reads: node reads by level, %s", levels);
 
   env.check(stream_data_reads == stream_lines && stream_other_reads == 0, "data reads", $sformatf(
             "%0d data lines read for %0d reads, %0d reads outside the map",
