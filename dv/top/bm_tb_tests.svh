@@ -1912,6 +1912,7 @@ class bm_tb_tests;
   `include "bm_tb_tests_mode.svh"
   `include "bm_tb_tests_stream.svh"
   `include "bm_tb_tests_cover.svh"
+  `include "bm_tb_tests_random.svh"
 
   task run(string name);
     int unsigned log2;
@@ -2013,6 +2014,7 @@ class bm_tb_tests;
       "decrypted_counter": decrypted_counter();
       "mode_change_traffic": mode_change_traffic();
       "fail_reenc_aw": fail_reenc_aw();
+      "random_hot": random_hot();
       default: env.check(0, "test name", $sformatf("unknown test %s", name));
     endcase
     env.wait_idle();
