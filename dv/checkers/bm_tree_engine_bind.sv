@@ -25,6 +25,8 @@ bind bm_tree_engine bm_tree_engine_checker u_tree_engine_checker (
     .mem_tree_b_valid_i       (mem_tree_b_valid_i),
     .mem_tree_b_i             (mem_tree_b_i),
     .cache_tree_verify_valid_i(cache_tree_verify_valid_i),
+    .cache_tree_verify_wait_i (cache_tree_verify_wait_i),
+    .cache_tree_update_wait_i (cache_tree_update_wait_i),
     .tree_cache_verify_ready_o(tree_cache_verify_ready_o),
     .tree_cache_fill_valid_o  (tree_cache_fill_valid_o),
     .tree_cache_fill_o        (tree_cache_fill_o),

@@ -3,60 +3,62 @@ module bm_tree_engine_checker
   import bm_pkg::*;
   import bm_tree_pkg::*;
 (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input cfg_t                             cfg_i,
-    input logic                             ctrl_flush_i,
-    input logic                             ctrl_zeroize_i,
-    input logic                             tree_ctrl_busy_o,
-    input logic                             tree_mac_gen_valid_o,
-    input mac_gen_beat_t                    tree_mac_gen_beat_o,
-    input logic                             mac_tree_gen_ready_i,
-    input logic                             mac_tree_gen_valid_i,
-    input mac_gen_rsp_t                     mac_tree_gen_rsp_i,
-    input logic                             tree_mem_ar_valid_o,
-    input eng_cmd_t                         tree_mem_ar_o,
-    input logic                             mem_tree_ar_ready_i,
-    input logic                             mem_tree_r_valid_i,
-    input eng_r_t                           mem_tree_r_i,
-    input logic                             tree_mem_aw_valid_o,
-    input eng_cmd_t                         tree_mem_aw_o,
-    input logic                             mem_tree_aw_ready_i,
-    input logic                             tree_mem_w_valid_o,
-    input eng_w_t                           tree_mem_w_o,
-    input logic                             mem_tree_w_ready_i,
-    input logic                             mem_tree_b_valid_i,
-    input eng_b_t                           mem_tree_b_i,
-    input logic                             cache_tree_verify_valid_i,
-    input logic                             tree_cache_verify_ready_o,
-    input logic                             tree_cache_fill_valid_o,
-    input eng_r_t                           tree_cache_fill_o,
-    input logic                             cache_tree_fill_ready_i,
-    input logic                             cache_tree_update_valid_i,
-    input logic                             tree_cache_update_ready_o,
-    input logic                             cache_tree_line_valid_i,
-    input logic                             tree_cache_update_done_o,
-    input logic                             tree_cache_req_valid_o,
-    input meta_req_t                        tree_cache_req_o,
-    input logic                             cache_tree_req_ready_i,
-    input logic                             cache_tree_rsp_valid_i,
-    input meta_rsp_t                        cache_tree_rsp_i,
-    input logic                             tree_cache_update_drop_o,
-    input logic          [TREE_ENTRY_W-1:0] tree_cache_update_entry_o,
-    input logic                             tree_ctrl_fault_valid_o,
-    input fault_t                           tree_ctrl_fault_o,
-    input logic          [  WALK_SLOTS-1:0] slot_idle,
-    input logic          [  WALK_SLOTS-1:0] slot_update,
-    input tree_entry_t   [  TREE_ARITY-1:0] root_q,
-    input logic          [  WALK_SLOTS-1:0] claim_valid,
-    input line_addr_t    [  WALK_SLOTS-1:0] claim_page,
-    input tree_level_t   [  WALK_SLOTS-1:0] claim_low,
-    input tree_level_t   [  WALK_SLOTS-1:0] claim_high,
-    input logic                             read_define,
-    input node_index_t                      read_define_index,
-    input line_addr_t                       read_define_line,
-    input logic                             stream_room,
-    input logic                             clock_enable
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input cfg_t                                  cfg_i,
+    input logic                                  ctrl_flush_i,
+    input logic                                  ctrl_zeroize_i,
+    input logic                                  tree_ctrl_busy_o,
+    input logic                                  tree_mac_gen_valid_o,
+    input mac_gen_beat_t                         tree_mac_gen_beat_o,
+    input logic                                  mac_tree_gen_ready_i,
+    input logic                                  mac_tree_gen_valid_i,
+    input mac_gen_rsp_t                          mac_tree_gen_rsp_i,
+    input logic                                  tree_mem_ar_valid_o,
+    input eng_cmd_t                              tree_mem_ar_o,
+    input logic                                  mem_tree_ar_ready_i,
+    input logic                                  mem_tree_r_valid_i,
+    input eng_r_t                                mem_tree_r_i,
+    input logic                                  tree_mem_aw_valid_o,
+    input eng_cmd_t                              tree_mem_aw_o,
+    input logic                                  mem_tree_aw_ready_i,
+    input logic                                  tree_mem_w_valid_o,
+    input eng_w_t                                tree_mem_w_o,
+    input logic                                  mem_tree_w_ready_i,
+    input logic                                  mem_tree_b_valid_i,
+    input eng_b_t                                mem_tree_b_i,
+    input logic                                  cache_tree_verify_valid_i,
+    input logic          [        NUM_MSHRS-1:0] cache_tree_verify_wait_i,
+    input logic          [NUM_EVICT_ENTRIES-1:0] cache_tree_update_wait_i,
+    input logic                                  tree_cache_verify_ready_o,
+    input logic                                  tree_cache_fill_valid_o,
+    input eng_r_t                                tree_cache_fill_o,
+    input logic                                  cache_tree_fill_ready_i,
+    input logic                                  cache_tree_update_valid_i,
+    input logic                                  tree_cache_update_ready_o,
+    input logic                                  cache_tree_line_valid_i,
+    input logic                                  tree_cache_update_done_o,
+    input logic                                  tree_cache_req_valid_o,
+    input meta_req_t                             tree_cache_req_o,
+    input logic                                  cache_tree_req_ready_i,
+    input logic                                  cache_tree_rsp_valid_i,
+    input meta_rsp_t                             cache_tree_rsp_i,
+    input logic                                  tree_cache_update_drop_o,
+    input logic          [     TREE_ENTRY_W-1:0] tree_cache_update_entry_o,
+    input logic                                  tree_ctrl_fault_valid_o,
+    input fault_t                                tree_ctrl_fault_o,
+    input logic          [       WALK_SLOTS-1:0] slot_idle,
+    input logic          [       WALK_SLOTS-1:0] slot_update,
+    input tree_entry_t   [       TREE_ARITY-1:0] root_q,
+    input logic          [       WALK_SLOTS-1:0] claim_valid,
+    input line_addr_t    [       WALK_SLOTS-1:0] claim_page,
+    input tree_level_t   [       WALK_SLOTS-1:0] claim_low,
+    input tree_level_t   [       WALK_SLOTS-1:0] claim_high,
+    input logic                                  read_define,
+    input node_index_t                           read_define_index,
+    input line_addr_t                            read_define_line,
+    input logic                                  stream_room,
+    input logic                                  clock_enable
 );
 
   localparam int unsigned ENG_IDS = 2 ** ENG_INDEX_W;
@@ -408,21 +410,23 @@ module bm_tree_engine_checker
       ctrl_flush_i || ctrl_zeroize_i |=> root_q == '0)
   else $error("root not cleared");
 
-  // Unit clock gate
+  // Unit clock gate. A request waiting for its walk keeps the unit busy, offered or not.
   localparam int unsigned IDLE_CYCLES = 16;
 
+  logic waiting;
   logic quiet;
 
+  assign waiting = (|cache_tree_verify_wait_i) || (|cache_tree_update_wait_i);
   assign quiet = !cache_tree_verify_valid_i && !cache_tree_update_valid_i
       && !cache_tree_line_valid_i && !mem_tree_r_valid_i && !mem_tree_b_valid_i
       && !mac_tree_gen_valid_i && !ctrl_flush_i && !ctrl_zeroize_i && !tree_ctrl_busy_o
-      && !cache_tree_rsp_valid_i;
+      && !cache_tree_rsp_valid_i && !waiting;
 
   a_gate_covers_inputs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cache_tree_verify_valid_i || cache_tree_update_valid_i || cache_tree_line_valid_i
       || mem_tree_r_valid_i || mem_tree_b_valid_i || mac_tree_gen_valid_i || ctrl_flush_i
-      || ctrl_zeroize_i || cache_tree_rsp_valid_i |-> clock_enable)
+      || ctrl_zeroize_i || cache_tree_rsp_valid_i || waiting |-> clock_enable)
   else $error("tree engine input with the clock gate closed");
 
   a_gate_covers_outputs :
