@@ -425,27 +425,30 @@ module bm_reenc_seq
           dest: check_slot(gen_slot_q)
       };
 
-  // Downstream writes. A W burst whose AW has been taken always completes, even across a
-  // zeroize, because the memory port would otherwise wait for its beats forever.
+  // Downstream writes. The AW stays on offer in a zeroize cycle and is taken whenever the memory
+  // port is ready, and a zeroize withdraws only an AW that was not taken. A W burst whose AW has
+  // been taken always completes, even across a zeroize, because the memory port would otherwise
+  // wait for its beats forever.
   logic [SLOT_W-1:0] write_slot_q;
   logic [BEAT_W-1:0] write_beat_q;
   logic aw_take;
+  logic aw_drop;
   logic w_take;
   logic w_last;
 
   assign aw_lock = (write_state_q == WRITE_IDLE) && aw_pick_valid && !ctrl_zeroize_i;
-  assign aw_take = (write_state_q == WRITE_AW) && mem_seq_aw_ready_i && !ctrl_zeroize_i;
+  assign aw_take = (write_state_q == WRITE_AW) && mem_seq_aw_ready_i;
+  assign aw_drop = (write_state_q == WRITE_AW) && !mem_seq_aw_ready_i && ctrl_zeroize_i;
   assign w_take  = (write_state_q == WRITE_DATA) && mem_seq_w_ready_i;
   assign w_last  = w_take && write_beat_q == LAST_BEAT;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       write_state_q <= WRITE_IDLE;
-    end else if (aw_lock || aw_take || w_last || (ctrl_zeroize_i && write_state_q == WRITE_AW))
-        begin
+    end else if (aw_lock || aw_take || aw_drop || w_last) begin
       case (write_state_q)
         WRITE_IDLE: write_state_q <= WRITE_AW;
-        WRITE_AW: write_state_q <= ctrl_zeroize_i ? WRITE_IDLE : WRITE_DATA;
+        WRITE_AW: write_state_q <= aw_take ? WRITE_DATA : WRITE_IDLE;
         default: write_state_q <= WRITE_IDLE;
       endcase
     end

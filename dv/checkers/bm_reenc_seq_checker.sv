@@ -253,6 +253,13 @@ module bm_reenc_seq_checker
   a_w_burst_unbroken :
   assert property (w_left_q != '0 |-> seq_mem_w_valid_o);
 
+  // An AW taken in a zeroize cycle is not withdrawn, and its beats follow at once
+  a_w_after_aw_taken :
+  assert property (aw_fire |=> seq_mem_w_valid_o);
+
+  c_aw_taken_in_zeroize :
+  cover property (aw_fire && ctrl_zeroize_i);
+
   a_w_after_aw :
   assert property (seq_mem_w_valid_o |-> w_left_q != '0);
 

@@ -1003,6 +1003,59 @@ package reenc_seq_tb_pkg;
       do_page(pc);
     endtask
 
+    // Zeroize in a cycle in which an AW is on offer. An AW that the memory port takes in that
+    // cycle still gets its four W beats and its B, and one that it leaves is withdrawn.
+    task test_zeroize_at_aw(bit taken);
+      page_case pc;
+      int unsigned start;
+      int unsigned writes_before;
+      int unsigned writes_after;
+      line_addr_t line;
+      pc = mixed_case(taken ? "zeroized_aw_taken" : "zeroized_aw_left", taken ? 52 : 53, 20);
+      install(pc);
+      cache.new_page();
+      memory.new_page();
+      tracker.busy_cycles = 0;
+      tracker.busy_early = 0;
+      tracker.releases = 0;
+      tracker.requests.push_back(pc.page);
+      start = vif.cycle;
+      while (memory.b_count < 4 && vif.cycle < start + RELEASE_LIMIT) @(posedge vif.clk);
+      #2;
+      while (!vif.aw_valid && vif.cycle < start + RELEASE_LIMIT) begin
+        @(posedge vif.clk);
+        #2;
+      end
+      log.check(GROUP_ZEROIZE, vif.aw_valid, "no AW to zeroize at");
+      line = vif.aw.line_addr;
+      writes_before = memory.write_count.exists(line) ? memory.write_count[line] : 0;
+      vif.aw_ready = taken;
+      vif.zeroize = 1'b1;
+      vif.engine_zeroize = 1'b1;
+      @(posedge vif.clk);
+      #2;
+      vif.zeroize = 1'b0;
+      vif.engine_zeroize = 1'b0;
+      zeroize_cycle = vif.cycle;
+      after_zeroize = 1;
+      late_requests = 0;
+      writes_after = memory.write_count.exists(line) ? memory.write_count[line] : 0;
+      log.check(GROUP_ZEROIZE, writes_after == writes_before + int'(taken),
+                "AW not taken as offered in the zeroize cycle");
+      while (!memory.idle() && vif.cycle < zeroize_cycle + 2000) @(posedge vif.clk);
+      log.check(GROUP_ZEROIZE, memory.idle(),
+                "write of the zeroize cycle left without its W beats or B");
+      repeat (8) @(posedge vif.clk);
+      #2;
+      log.check(GROUP_ZEROIZE, !vif.busy, "sequencer busy after the zeroized write");
+      after_zeroize = 0;
+      log.check(GROUP_ZEROIZE, late_requests == 0, $sformatf(
+                "%0d requests after zeroize", late_requests));
+      load_keys();
+      pc = mixed_case(taken ? "after_aw_taken" : "after_aw_left", taken ? 54 : 55, 30);
+      do_page(pc);
+    endtask
+
     // Reset in mid-page, then a full page
     task test_reset();
       page_case pc;
@@ -1043,6 +1096,8 @@ package reenc_seq_tb_pkg;
       test_random();
       test_second_overflow();
       test_zeroize();
+      test_zeroize_at_aw(1'b1);
+      test_zeroize_at_aw(1'b0);
       test_reset();
 
       log.check(GROUP_TRAFFIC, all_slots_seen, "never more than three line slots at work at once");
