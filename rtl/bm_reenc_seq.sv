@@ -483,7 +483,8 @@ module bm_reenc_seq
           last: write_beat_q == LAST_BEAT
       };
 
-  // Faults, one a cycle. Page faults only arise while no slot is active.
+  // Faults, one a cycle. Page faults only arise while no slot is active. A fault that a slot or
+  // the page hands over in a zeroize cycle is still reported, because its take has ended it there.
   logic fault_valid_q;
   fault_t fault_q;
   logic [SLOTS-1:0] fault_take;
@@ -505,8 +506,6 @@ module bm_reenc_seq
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
-      fault_valid_q <= 1'b0;
-    end else if (ctrl_zeroize_i) begin
       fault_valid_q <= 1'b0;
     end else if (page_fault_want || slot_fault_any || fault_valid_q) begin
       fault_valid_q <= page_fault_want || slot_fault_any;
