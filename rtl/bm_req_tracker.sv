@@ -633,8 +633,25 @@ module bm_req_tracker
   assign tag_fault = mac_trk_result_valid_i && !mac_trk_result_match_i
       && mac_trk_result_slot_i < chk_slot_t'(CHK_SLOT_REENC_BASE)
       && !slot_discard[mac_trk_result_slot_i];
+
+  // Every R beat has its own response, so an error on any beat of a protected burst is kept until
+  // the last beat, which records one fault for the read. Data bursts never interleave on m_axi.
+  logic data_beat_err;
+  logic data_burst_err_q;
+
+  assign data_beat_err = mem_data_r_valid_i && !mem_data_r_i.pass
+      && mem_data_r_i.resp != AXI_RESP_OKAY;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_burst_err_q <= 1'b0;
+    end else if (mem_data_r_valid_i && (data_beat_err || data_burst_err_q)) begin
+      data_burst_err_q <= !mem_data_r_i.last;
+    end
+  end
+
   assign read_fault = mem_data_r_valid_i && mem_data_r_i.last && !mem_data_r_i.pass
-      && mem_data_r_i.resp != AXI_RESP_OKAY && !slot_discard[mem_data_r_i.slot];
+      && (data_beat_err || data_burst_err_q) && !slot_discard[mem_data_r_i.slot];
   assign write_fault = mem_trk_b_valid_i && mem_trk_b_i.resp != AXI_RESP_OKAY
       && write_protected_q[mem_trk_b_i.slot];
   assign fault_now = tag_fault || read_fault || write_fault;

@@ -74,6 +74,7 @@ bind bm_req_tracker bm_req_tracker_checker #(
     .tag_fault             (tag_fault),
     .read_fault            (read_fault),
     .write_fault           (write_fault),
+    .slot_discard          (slot_discard),
     .clock_enable          (clock_enable),
     .ctr_trk_rsp_err       (ctr_trk_rsp_i.err),
     .ctr_trk_rsp_overflow  (ctr_trk_rsp_i.overflow),

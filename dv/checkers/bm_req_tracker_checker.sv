@@ -84,6 +84,7 @@ module bm_req_tracker_checker
     input logic                                tag_fault,
     input logic                                read_fault,
     input logic                                write_fault,
+    input logic       [     NUM_CHK_SLOTS-1:0] slot_discard,
     input logic                                clock_enable,
     // re-encryption sequencer
     input logic                                ctr_trk_rsp_err,
@@ -808,6 +809,34 @@ module bm_req_tracker_checker
 
   gate_closes :
   cover property (@(posedge clk_i) disable iff (!rst_ni) $fell(clock_enable));
+
+  // Downstream data-read errors. Whichever beat of a protected burst carries the error, the burst
+  // records one fault at its last beat unless the tracker drops its data.
+  logic [NUM_CHK_SLOTS-1:0] burst_err_q;
+  logic burst_err;
+
+  assign burst_err = burst_err_q[mem_data_r_i.slot] || mem_data_r_i.resp != AXI_RESP_OKAY;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_err_q <= '0;
+    end else if (mem_data_r_valid_i && !mem_data_r_i.pass) begin
+      burst_err_q[mem_data_r_i.slot] <= burst_err && !mem_data_r_i.last;
+    end
+  end
+
+  read_fault_any_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_data_r_valid_i && mem_data_r_i.last && !mem_data_r_i.pass && burst_err
+      && !slot_discard[mem_data_r_i.slot] |-> read_fault);
+
+  read_fault_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_fault |-> mem_data_r_valid_i && mem_data_r_i.last && !mem_data_r_i.pass && burst_err);
+
+  read_fault_early_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      read_fault && burst_err_q[mem_data_r_i.slot]);
 
   logic unused_checker;
   assign unused_checker = ^{
