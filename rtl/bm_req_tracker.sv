@@ -700,8 +700,10 @@ module bm_req_tracker
   assign own_result = mac_trk_result_valid_i
       && (mac_trk_result_slot_i < chk_slot_t'(CHK_SLOT_REENC_BASE));
 
-  // A write tracker stays busy until its B has left
-  assign trk_ctrl_idle_o = rd_idle && (&wr_free) && !wr_alloc_valid;
+  // A request is outstanding until its B or its last R beat has been taken upstream, and a write
+  // tracker frees as its B enters the output register. The wipe writes every buffer.
+  assign trk_ctrl_idle_o = rd_idle && (&wr_free) && !wr_alloc_valid && !s_axi_bvalid_o
+      && !wipe_active_q;
 
   // The B of a freed write tracker and the requests that a fail left behind still wait in their
   // output registers, so every valid output keeps the clock running until it is taken. A ciphertext

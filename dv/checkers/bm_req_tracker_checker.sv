@@ -786,9 +786,8 @@ module bm_req_tracker_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fault_valid_q || tag_fault || read_fault || write_fault |-> clock_enable);
 
-  // A write tracker is free once its B sits in the output register, so a B that waits for
-  // BREADY keeps the unit busy although control already sees it idle. A new accept opens the
-  // gate for one cycle to load the ready flops, and a wipe request opens it to start the wipe.
+  // A new accept opens the gate for one cycle to load the ready flops, and a wipe request opens it
+  // to start the wipe.
   assign quiet = !s_axi_arvalid_i && !s_axi_awvalid_i && !s_axi_wvalid_i && !ctr_trk_valid_i
       && !pad_trk_valid_i && !mac_trk_result_valid_i && !mac_trk_gen_valid_i
       && !cache_trk_rsp_valid_i && !mem_data_r_valid_i && !mem_trk_b_valid_i && trk_ctrl_idle_o
@@ -809,6 +808,29 @@ module bm_req_tracker_checker
 
   gate_closes :
   cover property (@(posedge clk_i) disable iff (!rst_ni) $fell(clock_enable));
+
+  // Idle flag. Every accepted request has had its last R beat or its B taken upstream, and no
+  // wipe runs.
+  logic [7:0] outstanding_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + 8'(ar_fire) + 8'(aw_fire) - 8'(r_fire && s_axi_rlast_o)
+          - 8'(b_fire);
+    end
+  end
+
+  idle_means_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trk_ctrl_idle_o |-> outstanding_q == '0 && !s_axi_rvalid_o && !s_axi_bvalid_o
+      && !trk_ctrl_wiping_o)
+  else $error("tracker idle with %0d requests unanswered", outstanding_q);
+
+  idle_with_b_waiting :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axi_bvalid_o && !s_axi_bready_i && wr_free == '1);
 
   // Downstream data-read errors. Whichever beat of a protected burst carries the error, the burst
   // records one fault at its last beat unless the tracker drops its data.
