@@ -72,6 +72,7 @@ module bm_ctrl
   logic [REGION_LOG2_W-1:0] regs_mode_region_log2;
   logic [AXI_ADDR_W-1:0] regs_mode_meta_base;
   logic regs_mode_fail_fault;
+  logic eng_regs_idle;
 
   // Out of reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -81,6 +82,11 @@ module bm_ctrl
       active_q <= 1'b1;
     end
   end
+
+  // The flush, which is also the wipe request, a zeroize and a key load clock registers in other
+  // units, so STATUS.IDLE does not count those cycles as idle
+  assign eng_regs_idle = eng_ctrl_idle_i && !ctrl_flush_o && !ctrl_zeroize_o
+      && !ctrl_pad_key_load_o && !ctrl_mac_key_load_o;
 
   bm_ctrl_regs u_regs (
       .clk_i                     (clk_i),
@@ -121,7 +127,7 @@ module bm_ctrl
       .src_ctrl_validated_lines_i(src_ctrl_validated_lines_i),
       .unit_ctrl_busy_i          (unit_ctrl_busy_i),
       .trk_ctrl_idle_i           (trk_ctrl_idle_i),
-      .eng_ctrl_idle_i           (eng_ctrl_idle_i)
+      .eng_ctrl_idle_i           (eng_regs_idle)
   );
 
   bm_ctrl_mode u_mode (

@@ -603,8 +603,10 @@ package ctrl_tb_pkg;
         validated_bytes = (validated_bytes + 64 * vif.validated_lines) & 64'hFFFF_FFFF_FFFF;
       end
 
-      // Idle: sixteen quiet edges in a row
-      if (vif.trk_idle && vif.eng_idle && vif.busy == '0) begin
+      // Idle: sixteen quiet edges in a row. A flush, a zeroize and a key load enable registers
+      // outside control, so their cycles are not quiet.
+      if (vif.trk_idle && vif.eng_idle && vif.busy == '0 && !vif.flush && !vif.zeroize
+          && !vif.pad_key_load && !vif.mac_key_load) begin
         if (idle_count < IDLE_CYCLES) idle_count++;
       end else begin
         idle_count = 0;
