@@ -516,7 +516,7 @@ class bm_tb_memory;
       seen[reads[i].id] = 1;
     end
     if (ready.size() == 0) return -1;
-    return ready[$urandom_range(ready.size() - 1)];
+    return ready[$urandom_range(ready.size()-1)];
   endfunction
 
   function int pick_write();

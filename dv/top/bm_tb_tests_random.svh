@@ -38,9 +38,10 @@ task random_hot();
     random_memory_timing($sformatf("random_hot part %0d", part));
     for (int i = 0; i < 300; i++) begin
       bit write = $urandom_range(1) != 0;
-      line_t line = $urandom_range(4) == 0 ? hot[$urandom_range(1)] : lines[$urandom_range(
-          lines.size() - 1)];
-      bm_tb_txn t = shaped(write, line, $urandom_range(1) != 0 ? 100 : 70);
+      line_t line = lines[$urandom_range(lines.size()-1)];
+      bm_tb_txn t;
+      if ($urandom_range(4) == 0) line = hot[$urandom_range(1)];
+      t = shaped(write, line, $urandom_range(1) != 0 ? 100 : 70);
       t.gap = $urandom_range(max_gap);
       send(t, 24);
     end

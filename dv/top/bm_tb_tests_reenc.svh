@@ -1137,7 +1137,6 @@ task fail_reenc_aw_setup(string name, int page, output longint start, output lon
   line_t lines[$];
   line_t hot_only[$];
   line_t hot = page_line(page, 4);
-  int unsigned waited = 0;
   returned = -1;
   for (int j = 0; j < 32; j++) lines.push_back(page_line(page, j));
   hot_only.push_back(hot);
@@ -1158,7 +1157,7 @@ task fail_reenc_aw_setup(string name, int page, output longint start, output lon
   send(write_line(hot, any_id()));
 
   // RLAST of line 1's read
-  while (returned < 0 && waited++ < 10_000) begin
+  for (int waited = 0; returned < 0 && waited < 10_000; waited++) begin
     env.wait_cycles(1);
     foreach (env.mem.engine_reads[i]) begin
       bm_tb_mem_read r = env.mem.engine_reads[i];
@@ -1205,9 +1204,9 @@ task fail_reenc_aw();
     longint last_response;
     int unsigned open;
     int unsigned total;
-    int unsigned waited = 0;
     int unsigned late = 0;
     bm_tb_mem_write line_write;
+    string outcome;
     env.sb.keep_log = 1;
     env.sb.accepted_log.delete();
     fail_reenc_aw_setup(name, page, start, returned);
@@ -1215,8 +1214,11 @@ task fail_reenc_aw();
 
     // Offer of line 1's AW without a fail, AWREADY high, so the handshake is the first offer
     if (round == 0) begin
-      while ((line_write = sequencer_write(target, start)) == null && waited++ < 2000)
+      line_write = sequencer_write(target, start);
+      for (int waited = 0; line_write == null && waited < 2000; waited++) begin
         env.wait_cycles(1);
+        line_write = sequencer_write(target, start);
+      end
       env.check(line_write != null, {name, ", line 1 written"}, "sequencer AW of line 1 seen");
       if (line_write == null) return;
       gap = line_write.accepted - returned;
@@ -1246,21 +1248,31 @@ task fail_reenc_aw();
     env.wait_cycles(50);
     env.mem.hold_r_line.delete();
     wait_fail_drain(5000);
-    waited = 0;
-    while (sequencer_writes_open(start, total) > 0 && waited++ < 1000) env.wait_cycles(1);
+    for (int waited = 0; sequencer_writes_open(start, total) > 0 && waited < 1000; waited++) begin
+      env.wait_cycles(1);
+    end
     open = sequencer_writes_open(start, total);
     line_write = sequencer_write(target, start);
+    outcome = "not offered";
     if (line_write == null) not_offered++;
-    else if (line_write.accepted < first_fail) offered_before++;
+    else begin
+      if (line_write.accepted < first_fail) offered_before++;
+      outcome = $sformatf(
+          "taken at %0d, %0d W beats, B at %0d",
+          line_write.accepted - first_fail,
+          line_write.data.size(),
+          line_write.done - first_fail
+      );
+      if (line_write.done < 0)
+        outcome = $sformatf(
+            "taken at %0d, %0d W beats, no B",
+            line_write.accepted - first_fail,
+            line_write.data.size()
+        );
+    end
     $display(
         "%s: first fail cycle %0d cycles after line 1's offer without a fail (%0d by the interrupt), line 1's AW %s, %0d sequencer AWs",
-        name, first_fail - (returned + gap), first_fail_cycle() - (returned + gap),
-        line_write == null ? "not offered" : $sformatf(
-        "taken at %0d, W beats %0d, B at %0d",
-        line_write.accepted - first_fail,
-        line_write.data.size(),
-        line_write.done < 0 ? -1 : line_write.done - first_fail
-        ), total);
+        name, first_fail - (returned + gap), first_fail_cycle() - (returned + gap), outcome, total);
     env.check(open == 0, {name, ", sequencer writes complete"}, $sformatf(
               "%0d of %0d sequencer AWs without four W beats and a B", open, total));
 
@@ -1270,22 +1282,25 @@ task fail_reenc_aw();
     foreach (env.mem.engine_reads[i])
     if (env.mem.engine_reads[i].last > last_response) last_response = env.mem.engine_reads[i].last;
     foreach (env.mem.engine_writes[i])
-    if (env.mem.engine_writes[i].done > last_response) last_response = env.mem.engine_writes[i].done;
+    if (env.mem.engine_writes[i].done > last_response)
+      last_response = env.mem.engine_writes[i].done;
     foreach (env.sb.accepted_log[i]) begin
       bm_tb_req q = env.sb.accepted_log[i];
       if (q.accept_cycle <= first_fail && (q.done_cycle == 0 || q.done_cycle > first_fail + 64))
         late++;
     end
     env.check(env.sb.outstanding() == 0 && late == 0, {name, ", responses"}, $sformatf(
-              "%0d requests outstanding, %0d in flight at the fail answered late", env.sb.outstanding(),
-              late));
+              "%0d requests outstanding, %0d in flight at the fail answered late",
+              env.sb.outstanding(),
+              late
+              ));
     env.check(fail_drained >= 0 && fail_drained - last_response <= 208, {name, ", fail drain"},
               $sformatf(
               "STATUS.CHANGING read 0 at cycle %0d, last response on the ports at %0d",
               fail_drained,
               last_response
               ));
-    env.sb.keep_log = 0;
+    env.sb.keep_log   = 0;
     env.keys.vif.fail = 0;
     leave_fail(name);
   end

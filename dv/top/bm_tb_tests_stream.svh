@@ -102,7 +102,7 @@ endfunction
 function void stream_cache_census(int unsigned stream_lines, output int unsigned ways,
                                   output int unsigned valid, output int unsigned dirty,
                                   output int unsigned owned, output line_t first_owned);
-  ways  = 0;
+  ways = 0;
   valid = 0;
   dirty = 0;
   owned = 0;
@@ -125,7 +125,7 @@ endfunction
 function void stream_node_levels(int unsigned stream_lines, output string text,
                                  output int unsigned own_reads);
   int unsigned reads[int];
-  int unsigned own[int];
+  int unsigned own  [int];
   int unsigned nodes[int];
   own_reads = 0;
   text = "";
@@ -142,18 +142,22 @@ function void stream_node_levels(int unsigned stream_lines, output string text,
       own_reads += stream_node_seen[line];
     end
   end
-  for (int level = 1; level < int'(cfg.depth()); level++)
+  for (int level = 1; level < int'(cfg.depth()); level++) begin
+    int unsigned level_reads = reads.exists(level) ? reads[level] : 0;
+    int unsigned level_nodes = nodes.exists(level) ? nodes[level] : 0;
+    int unsigned level_own = own.exists(level) ? own[level] : 0;
+    if (level > 1) text = {text, ", "};
     text = {
       text,
       $sformatf(
-          "%slevel %0d: %0d reads of %0d nodes, %0d of the stream's own",
-          level > 1 ? ", " : "",
+          "level %0d: %0d reads of %0d nodes, %0d of the stream's own",
           level,
-          reads.exists(level) ? reads[level] : 0,
-          nodes.exists(level) ? nodes[level] : 0,
-          own.exists(level) ? own[level] : 0
+          level_reads,
+          level_nodes,
+          level_own
       )
     };
+  end
 endfunction
 
 // The stream is written first. Reads and writes of other pages then leave the cache full of their
@@ -169,6 +173,7 @@ task throughput_cold();
   int unsigned ways, valid, dirty, owned;
   line_t first_owned;
   longint unsigned node;
+  int first_level;
   int quarters[3] = '{2, 3, 1};
   int unsigned own_node_reads;
   string levels;
@@ -186,9 +191,11 @@ task throughput_cold();
     stream_other_traffic(int'(cfg.pages() / 4 * quarters[round]), 384);
     env.wait_engine_quiet();
     stream_cache_census(stream_lines, ways, valid, dirty, owned, first_owned);
-    $display("cold sequential reads: %0d requests to other pages, %0d of the stream's lines on chip",
-             768 * (round + 1), owned);
+    $display(
+        "cold sequential reads: %0d requests to other pages, %0d of the stream's lines on chip",
+        768 * (round + 1), owned);
   end
+  first_level = cfg.level_of(first_owned, node);
   env.check(ways > 0 && valid == ways && dirty > 0 && owned == 0, "cache before the stream",
             $sformatf(
             "%0d of %0d ways valid, %0d dirty, %0d holding the stream's metadata (first %h, level %0d)",
@@ -197,7 +204,7 @@ task throughput_cold();
             dirty,
             owned,
             first_owned,
-            cfg.level_of(first_owned, node)
+            first_level
             ));
 
   // Measured stream
