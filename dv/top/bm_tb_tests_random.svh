@@ -17,20 +17,19 @@ task random_memory_timing(string name);
   set_tree_limit(name, env.mem.engine_read_extra, env.mem.engine_write_extra);
 endtask
 
-// 1,800 reads and writes of random shapes over four lines on each of 64 pages spread across the
-// region, a fifth of them on two hot lines, with the memory's timing and the gaps between
-// requests drawn again every 300 requests. Each page's lines sit on four MAC lines, so a small
-// cache misses and evicts often.
+// 1,800 reads and writes of random shapes over four lines on each of 64 consecutive pages, a
+// fifth of them on two hot lines, with the memory's timing and the gaps between requests drawn
+// again every 300 requests. Each page's lines sit on four MAC lines, so a small cache misses and
+// evicts often, and eight pages share each level-1 node.
 task random_hot();
   line_t lines[$];
   line_t hot[$];
-  longint unsigned stride = cfg.pages() / 64;
   int slots[4] = '{0, 2, 5, 7};
   env.protect();
   for (int p = 0; p < 64; p++)
-    foreach (slots[k]) lines.push_back(cfg.page_line(64'(p) * stride, 8 * slots[k] + p % 8));
+    foreach (slots[k]) lines.push_back(cfg.page_line(64'(p), 8 * slots[k] + p % 8));
   hot.push_back(cfg.page_line(0, 1));
-  hot.push_back(cfg.page_line(33 * stride, 9));
+  hot.push_back(cfg.page_line(33, 9));
   env.master.w_early = 1;
 
   for (int part = 0; part < 6; part++) begin
