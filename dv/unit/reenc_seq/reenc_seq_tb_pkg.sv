@@ -507,8 +507,9 @@ package reenc_seq_tb_pkg;
         end
         @(negedge vif.clk);
         if (vif.rst_n && models_on) begin
+          // A fault handed over in the zeroize cycle is reported in the cycle after it
           if (after_zeroize && (vif.ar_valid || vif.aw_valid || vif.cache_req_valid
-              || vif.block_valid || vif.fault_valid)) begin
+              || vif.block_valid || (vif.fault_valid && vif.cycle != zeroize_cycle))) begin
             late_requests++;
           end
           cache.sample();
