@@ -11,6 +11,9 @@ class bm_tb_master;
   int unsigned ready_percent = 100;
   int unsigned valid_percent = 100;
   bit w_early;
+
+  // BREADY stays low while set
+  bit hold_bready;
   longint cycle;
   bit ar_fire;
   bit aw_fire;
@@ -153,6 +156,6 @@ class bm_tb_master;
 
     // Response channels
     vif.rready = draw(ready_percent);
-    vif.bready = draw(ready_percent);
+    vif.bready = !hold_bready && draw(ready_percent);
   endfunction
 endclass

@@ -11,6 +11,7 @@ class bm_tb_mem_read;
   bit [2:0] prot;
   bit [3:0] qos;
   bit [1:0] resp;
+  int error_beat = -1;
   longint offer;
   longint accepted;
   longint ready_at;
@@ -50,6 +51,9 @@ class bm_tb_memory;
   line_data_t history[line_t][$];
   bit [1:0] read_inject[line_t];
   bit [1:0] write_inject[line_t];
+
+  // A read error injected with a beat here falls on that beat alone, and the others are OKAY
+  int unsigned read_inject_beat[line_t];
 
   // Latency from AR handshake to the first R beat and from the last W beat to B is drawn
   // uniformly from latency_min..latency_max, 110 cycles on average by default.
@@ -326,6 +330,10 @@ class bm_tb_memory;
     if (read_inject.exists(line_of(r.addr))) begin
       r.resp = read_inject[line_of(r.addr)];
       read_inject.delete(line_of(r.addr));
+      if (read_inject_beat.exists(line_of(r.addr))) begin
+        r.error_beat = int'(read_inject_beat[line_of(r.addr)]);
+        read_inject_beat.delete(line_of(r.addr));
+      end
     end
     if (r.id[7]) begin
       if (eng_rd_busy.exists(r.id))
@@ -607,6 +615,7 @@ class bm_tb_memory;
         vif.rid = r_cur.id;
         vif.rdata = r_cur.beats[r_cur.beat];
         vif.rresp = r_cur.resp;
+        if (r_cur.error_beat >= 0 && r_cur.beat != r_cur.error_beat) vif.rresp = RESP_OKAY;
         vif.rlast = r_cur.beat == int'(r_cur.len);
       end
     end
