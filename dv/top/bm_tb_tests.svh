@@ -1912,6 +1912,7 @@ class bm_tb_tests;
   `include "bm_tb_tests_mode.svh"
   `include "bm_tb_tests_stream.svh"
   `include "bm_tb_tests_cover.svh"
+  `include "bm_tb_tests_port.svh"
 
   task run(string name);
     int unsigned log2;
@@ -1953,6 +1954,11 @@ class bm_tb_tests;
       "fail_mode_change": fail_mode_change();
       "fault_release_capture": fault_release_capture();
       "reenc_zero_held": reenc_zero_held();
+      "mac_fill_error": mac_fill_error();
+      "dn_read_beat_error": dn_read_beat_error();
+      "fail_unsent_requests": fail_unsent_requests();
+      "idle_wipe": idle_wipe();
+      "idle_b_held": idle_b_held();
       "idle": idle();
       "aes_duty": aes_duty();
       "tree_depth": tree_depth();
