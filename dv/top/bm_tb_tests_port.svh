@@ -291,7 +291,7 @@ task fail_unsent_requests();
     for (int j = 0; j < 32; j++) lines.push_back(page_line(page, j));
   for (int i = 0; i < 13; i++) begin
     delays.push_back(2 + 4 * i);
-    delays.push_back(70 + 10 * i);
+    delays.push_back(60 + 10 * i);
   end
 
   foreach (delays[round]) begin
