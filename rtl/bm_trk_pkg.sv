@@ -51,7 +51,8 @@ package bm_trk_pkg;
     SLOT_DOWN    = 5'd14,
     SLOT_RESP    = 5'd15,
     SLOT_DROP    = 5'd16,
-    SLOT_OVF     = 5'd17
+    SLOT_OVF     = 5'd17,
+    SLOT_MAC     = 5'd18
   } slot_state_e;
 
   // Progress of a write tracker's request in its current state and of its old-line check

@@ -1,6 +1,7 @@
 // The sixteen write trackers. A protected write waits for the older requests to its line, then
-// either increments its counter at once (a full line) or first looks up the old counter, reads and
-// checks the old line under its own check slot and increments after that (a partial line). New
+// either reads its MAC line and increments its counter (a full line) or first looks up the old
+// counter, reads and checks the old line under its own check slot and increments after that (a
+// partial line). New
 // pads, ciphertext and tag follow, the tag goes into the MAC line, and only then does the line go
 // downstream. A write whose increment overflows asks for its page to be re-encrypted and retries
 // after the release, and writes on a blocked page that have not incremented yet are held.
@@ -393,7 +394,8 @@ module bm_trk_write
         && (state_q[s] == SLOT_OLD || state_q[s] == SLOT_PADS) && !held[s];
     assign open_want[s] = (state_q[s] == SLOT_OPEN) && !flags_q[s].sent && !held[s];
     assign mask_want[s] = (state_q[s] == SLOT_OLD) && !flags_q[s].mask_sent && !held[s];
-    assign cache_want[s] = ((state_q[s] == SLOT_OLD) && !flags_q[s].tag_sent && !held[s])
+    assign cache_want[s] = ((state_q[s] == SLOT_OLD || state_q[s] == SLOT_ZERO
+        || state_q[s] == SLOT_MAC) && !flags_q[s].tag_sent && !held[s])
         || ((state_q[s] == SLOT_TAG) && !flags_q[s].sent);
     assign ar_want[s] = (state_q[s] == SLOT_OLD) && !flags_q[s].ar_sent && !held[s];
     assign job_want[s] = (state_q[s] == SLOT_CIPHER) && !flags_q[s].sent;

@@ -417,9 +417,10 @@ module bm_trk_write_service
 
   assign wr_cache_req_valid_o = tag_out_valid_q;
 
+  // A MAC-line read can come before any tag has been read out of the store, so its data is zero
   always_comb begin
     wr_cache_req_o = tag_out_q;
-    wr_cache_req_o.wdata = {stored_tag, stored_tag};
+    wr_cache_req_o.wdata = (tag_out_q.op == META_OP_WRITE) ? {stored_tag, stored_tag} : '0;
   end
 
   // Stored tags of old lines go to the check

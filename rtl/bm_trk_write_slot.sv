@@ -1,7 +1,8 @@
-// State machine of one write tracker. A write waits for its dependencies, looks up or
-// increments its counter, and for a partial line first checks and merges the old line. It then
-// collects its pads, has its ciphertext made and hashed, writes the new tag, and goes downstream.
-// The tracker's own flags record which of the requests of a state are out and answered.
+// State machine of one write tracker. A write waits for its dependencies, makes sure its MAC line
+// can be read, increments its counter, and for a partial line first checks and merges the old line
+// (whose stored-tag read stands for that MAC-line read). It then collects its pads, has its
+// ciphertext made and hashed, writes the new tag, and goes downstream. The tracker's own flags
+// record which of the requests of a state are out and answered.
 module bm_trk_write_slot
   import bm_pkg::*;
   import bm_trk_pkg::*;
@@ -145,7 +146,7 @@ module bm_trk_write_slot
         end else if (dep_clear_i && (w_done_i || !covers_i)) begin
           flags_d.sent = 1'b0;
           if (w_done_i && row_full_i == ALL_BEATS) begin
-            state_d = SLOT_INCR;
+            state_d = SLOT_MAC;
           end else begin
             state_d = SLOT_LOOKUP;
           end
@@ -252,16 +253,51 @@ module bm_trk_write_slot
         end
       end
 
-      // The line was never written, so the merge keeps zeros
+      // The line was never written, so the merge keeps zeros. The MAC-line read goes out while
+      // the data comes in, and a read still out when the page gets blocked is waited for, so
+      // that its answer cannot meet the next check of the old line.
       SLOT_ZERO: begin
+        if (cache_take_i) flags_d.tag_sent = 1'b1;
+        if (cache_hit_i) begin
+          flags_d.tag_done = 1'b1;
+          flags_d.tag_ok   = !cache_err_i;
+        end
         if (fail_i) begin
           resp_d  = AXI_RESP_SLVERR;
           state_d = SLOT_RESP;
         end else if (held_i) begin
+          if (!flags_q.tag_sent || flags_q.tag_done || cache_hit_i) begin
+            flags_d = '0;
+            zero_d  = 1'b0;
+            state_d = SLOT_LOOKUP;
+          end
+        end else if (flags_q.tag_done && !flags_q.tag_ok) begin
+          resp_d  = AXI_RESP_SLVERR;
+          state_d = SLOT_RESP;
+        end else if (w_done_i && flags_q.tag_done) begin
+          flags_d.sent = 1'b0;
+          state_d = SLOT_INCR;
+        end
+      end
+
+      // A full line reads its MAC line before the increment, so that a failing MAC-line fill
+      // ends the write while its counter is still unchanged. On a blocked page the read is done
+      // again after the release.
+      SLOT_MAC: begin
+        if (cache_take_i) flags_d.tag_sent = 1'b1;
+        if (cache_hit_i) begin
+          flags_d.tag_done = 1'b1;
+          flags_d.tag_ok   = !cache_err_i;
+        end
+        if (fail_i) begin
+          resp_d  = AXI_RESP_SLVERR;
+          state_d = SLOT_RESP;
+        end else if (flags_q.tag_done && !flags_q.tag_ok) begin
+          resp_d  = AXI_RESP_SLVERR;
+          state_d = SLOT_RESP;
+        end else if (flags_q.tag_done && held_i) begin
           flags_d = '0;
-          zero_d  = 1'b0;
-          state_d = SLOT_LOOKUP;
-        end else if (w_done_i) begin
+        end else if (flags_q.tag_done) begin
           flags_d.sent = 1'b0;
           state_d = SLOT_INCR;
         end
@@ -281,6 +317,7 @@ module bm_trk_write_slot
             flags_d = '0;
             if (!page_blocked_i) state_d = SLOT_OVF;
             else if (merged_i) state_d = SLOT_LOOKUP;
+            else state_d = SLOT_MAC;
           end else begin
             ctr_load = 1'b1;
             flags_d.pad_need = ALL_BEATS;
@@ -324,14 +361,15 @@ module bm_trk_write_slot
         end
       end
 
-      // The line may go downstream only once its new tag is in the MAC line
+      // The line may go downstream only once its new tag is in the MAC line. The counter has
+      // moved on by now, so a failed write is sent again instead of answering SLVERR. It fails
+      // only when the MAC line read before the increment has been evicted and its new fill
+      // gets an error response, and that fill is then tried again.
       SLOT_TAG: begin
         if (cache_take_i) flags_d.sent = 1'b1;
         if (TAG_WRITE_RSP ? cache_hit_i : cache_accept_hit_i) begin
-          if (TAG_WRITE_RSP && cache_err_i) begin
-            resp_d  = AXI_RESP_SLVERR;
-            state_d = SLOT_RESP;
-          end else begin
+          flags_d.sent = 1'b0;
+          if (!(TAG_WRITE_RSP && cache_err_i)) begin
             state_d = SLOT_AW;
           end
         end else if (fail_i) begin
@@ -369,7 +407,7 @@ module bm_trk_write_slot
           resp_d  = AXI_RESP_SLVERR;
           state_d = SLOT_RESP;
         end else if (ovf_take_i || (page_blocked_i && !ovf_loaded_i)) begin
-          state_d = merged_i ? SLOT_LOOKUP : SLOT_INCR;
+          state_d = merged_i ? SLOT_LOOKUP : SLOT_MAC;
         end
       end
 
