@@ -3,7 +3,8 @@
 // engine reads go through that register, loaded in any cycle that leaves no tracker read waiting.
 // R and B of upstream traffic are steered to their tracker slot through per-ID queues, engine
 // responses by the source and index held in the ID, and W beats leave in downstream AW order, kept
-// in a small FIFO of AW owners.
+// in a small FIFO of AW owners. In the fail state no protected tracker read or write that is not
+// yet on m_axi gets there.
 module bm_mem_port
   import bm_pkg::*;
 #(
@@ -11,6 +12,7 @@ module bm_mem_port
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
+    input  logic                        ctrl_fail_i,
     output logic                        m_axi_awvalid_o,
     input  logic                        m_axi_awready_i,
     output logic     [      M_ID_W-1:0] m_axi_awid_o,
@@ -51,6 +53,7 @@ module bm_mem_port
     input  logic                        trk_mem_ar_valid_i,
     input  dn_ar_t                      trk_mem_ar_i,
     output logic                        mem_trk_ar_ready_o,
+    output logic                        mem_trk_ar_shown_o,
     output logic                        mem_data_r_valid_o,
     output dn_r_t                       mem_data_r_o,
     input  logic                        trk_mem_pass_rready_i,
@@ -168,6 +171,7 @@ module bm_mem_port
   logic ar_free;
   logic trk_ar_waiting;
   logic ar_take_trk;
+  logic ar_drop_trk;
   logic ar_take_eng;
   logic ar_fire;
   logic m_axi_ar_fire;
@@ -225,7 +229,13 @@ module bm_mem_port
   // output register through one mux, so a tracker read costs no cycle here. An engine read is
   // loaded only when the bus is free in the next cycle, which keeps a shown tracker read stable.
   assign ar_take_trk = trk_mem_ar_valid_i && !ar_valid_q && m_axi_arready_i;
-  assign mem_trk_ar_ready_o = !ar_valid_q && m_axi_arready_i;
+  assign mem_trk_ar_shown_o = !ar_valid_q;
+
+  // A protected tracker read that m_axi does not show when the fail state begins is taken from
+  // the tracker's register and dropped. A shown one stays until its handshake, and no new one
+  // arrives in the fail state.
+  assign ar_drop_trk = ctrl_fail_i && trk_mem_ar_valid_i && ar_valid_q && !trk_mem_ar_i.pass;
+  assign mem_trk_ar_ready_o = (!ar_valid_q && m_axi_arready_i) || ar_drop_trk;
   assign ar_fire = ar_valid_q && m_axi_arready_i;
   assign m_axi_ar_fire = ar_fire || ar_take_trk;
   assign ar_free = ar_valid_q ? m_axi_arready_i : (!trk_mem_ar_valid_i || m_axi_arready_i);
@@ -361,7 +371,8 @@ module bm_mem_port
   axi_cmd_t aw_next_cmd;
   logic w_order_push_ready;
 
-  assign aw_req = {eng_mem_aw_valid_i, trk_mem_aw_valid_i};
+  // A protected AW of the tracker is not taken in the fail state, where the tracker drops it
+  assign aw_req = {eng_mem_aw_valid_i, trk_mem_aw_valid_i && !(ctrl_fail_i && !trk_mem_aw_i.pass)};
 
   bm_rr_arb #(
       .NUM_REQS(NUM_WRITERS)
@@ -616,7 +627,6 @@ module bm_mem_port
     wr_head_valid,
     wr_head_flag,
     w_order_count,
-    trk_mem_aw_i.pass,
     m_axi_rid_i[M_ID_W-2],
     m_axi_bid_i[M_ID_W-2]
   };

@@ -189,6 +189,7 @@ module bm_top
   logic trk_mem_ar_valid;
   dn_ar_t trk_mem_ar;
   logic mem_trk_ar_ready;
+  logic mem_trk_ar_shown;
   logic mem_data_r_valid;
   dn_r_t mem_data_r;
   logic trk_mem_pass_rready;
@@ -479,6 +480,7 @@ module bm_top
       .trk_mem_ar_valid_o    (trk_mem_ar_valid),
       .trk_mem_ar_o          (trk_mem_ar),
       .mem_trk_ar_ready_i    (mem_trk_ar_ready),
+      .mem_trk_ar_shown_i    (mem_trk_ar_shown),
       .mem_data_r_valid_i    (mem_data_r_valid),
       .mem_data_r_i          (mem_data_r),
       .trk_mem_pass_rready_o (trk_mem_pass_rready),
@@ -819,6 +821,7 @@ module bm_top
   ) u_mem_port (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
+      .ctrl_fail_i          (ctrl_cfg.fail),
       .m_axi_awvalid_o      (m_axi_awvalid_o),
       .m_axi_awready_i      (m_axi_awready_i),
       .m_axi_awid_o         (m_axi_awid_o),
@@ -859,6 +862,7 @@ module bm_top
       .trk_mem_ar_valid_i   (trk_mem_ar_valid),
       .trk_mem_ar_i         (trk_mem_ar),
       .mem_trk_ar_ready_o   (mem_trk_ar_ready),
+      .mem_trk_ar_shown_o   (mem_trk_ar_shown),
       .mem_data_r_valid_o   (mem_data_r_valid),
       .mem_data_r_o         (mem_data_r),
       .trk_mem_pass_rready_i(trk_mem_pass_rready),

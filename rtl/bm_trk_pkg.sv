@@ -62,6 +62,7 @@ package bm_trk_pkg;
     logic mask_sent;
     logic tag_sent;
     logic ar_sent;
+    logic ar_offered;
     logic r_done;
     logic r_ok;
     logic tag_done;

@@ -76,6 +76,10 @@ module bm_trk_read
     output logic                                  rd_mem_ar_offer_o,
     output dn_ar_t                                rd_mem_ar_o,
     input  logic                                  mem_rd_ar_ready_i,
+    // the tracker's AR output register and whether m_axi AR shows it
+    input  logic                                  trk_mem_ar_valid_i,
+    input  chk_slot_t                             trk_mem_ar_slot_i,
+    input  logic                                  mem_trk_ar_shown_i,
     input  logic                                  mem_data_r_valid_i,
     input  dn_r_t                                 mem_data_r_i,
     output logic                                  trk_mem_pass_rready_o,
@@ -99,6 +103,8 @@ module bm_trk_read
   logic [READ_SLOT_W-1:0] pred_slot_q[N];
   logic [N-1:0] ar_todo_q;
   logic [N-1:0] ar_sent_q;
+  logic [N-1:0] ar_offered_q;
+  logic [N-1:0] ar_offered;
   logic [N-1:0] data_done_q;
   logic [N-1:0] dn_err_q;
   axi_resp_e dn_resp_q[N];
@@ -338,6 +344,8 @@ module bm_trk_read
   for (genvar s = 0; s < N; s++) begin : g_view
     assign is_protected[s] = req_q[s].kind == TRK_PROTECTED;
     assign is_refused[s] = req_q[s].kind == TRK_REFUSED;
+    assign ar_offered[s] = ar_offered_q[s] || (trk_mem_ar_valid_i && mem_trk_ar_shown_i
+        && (trk_mem_ar_slot_i == CHK_SLOT_W'(s)));
     assign dep_clear[s] = dep_q[s] == '0;
     assign pads_quiet[s] = (pad_todo_q[s] == '0) && (pad_wait_q[s] == '0);
 
@@ -358,7 +366,7 @@ module bm_trk_read
           resp_ready[s] = 1'b1;
         end else if (is_protected[s]) begin
           if (cfg_i.fail) begin
-            resp_ready[s] = data_done_q[s] || !ar_sent_q[s];
+            resp_ready[s] = data_done_q[s] || !ar_offered[s];
           end else begin
             resp_ready[s] = data_done_q[s] && ctr_done_q[s] && tag_done_q[s] && pads_quiet[s]
                 && !mask_todo_q[s] && !result_owed[s];
@@ -398,12 +406,28 @@ module bm_trk_read
 
     // Free once the read is done upstream and nothing the slot asked for is still on its way
     assign free_now[s] = valid_q[s] && (up_done_q[s] || done_hit[s])
-        && (!ar_sent_q[s] || data_done_q[s] || (req_q[s].kind == TRK_PASS))
+        && (!ar_offered[s] || data_done_q[s] || (req_q[s].kind == TRK_PASS))
         && (cfg_i.fail || !ctr_wait_q[s] && !tag_wait_q[s] && (pad_wait_q[s] == '0)
         && !result_owed[s]);
   end
 
   // Tracker registers
+
+  // A data read counts as sent once m_axi AR shows it. In the fail state one that was issued but
+  // never shown is withdrawn and answered without waiting for data.
+  for (genvar s = 0; s < N; s++) begin : g_offered
+    logic offered_next;
+
+    assign offered_next = !alloc_hit[s] && ar_sent_q[s] && ar_offered[s];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ar_offered_q[s] <= 1'b0;
+      end else if (offered_next != ar_offered_q[s]) begin
+        ar_offered_q[s] <= offered_next;
+      end
+    end
+  end
 
   for (genvar s = 0; s < N; s++) begin : g_slot
     // Writes the read waits for, read only while the slot is valid

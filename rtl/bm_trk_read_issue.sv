@@ -112,8 +112,9 @@ module bm_trk_read_issue
 
   assign fast_taken_o = fast_valid && mem_rd_ar_ready_i;
 
-  // Waiting protected reads see the fail state a cycle late. One that leaves in the first fail
-  // cycle is answered like every read in flight at the fail.
+  // Waiting protected reads see the fail state a cycle late in their requests. A protected read
+  // granted in the first fail cycle is held back by the valid alone, so that none reaches the AR
+  // register after the fail has begun.
   for (genvar s = 0; s < N; s++) begin : g_ar_req
     assign ar_req[s] = valid_i[s] && ar_todo_i[s]
         && (protected_i[s] ? dep_clear_i[s] && !cfg_fail_held_i && !held_i[s] && !redo_i[s]
@@ -132,9 +133,12 @@ module bm_trk_read_issue
       .grant_valid_o(ar_arb_valid)
   );
 
-  assign ar_taken = ar_arb_valid && !fast_pick && mem_rd_ar_ready_i;
+  logic ar_fail_block;
+
+  assign ar_fail_block = cfg_fail_i && ((ar_grant & protected_i) != '0);
+  assign ar_taken = ar_arb_valid && !fast_pick && !ar_fail_block && mem_rd_ar_ready_i;
   assign ar_hit_o = ar_taken ? ar_grant : '0;
-  assign rd_mem_ar_valid_o = fast_valid || (ar_arb_valid && !fast_pick);
+  assign rd_mem_ar_valid_o = fast_valid || (ar_arb_valid && !fast_pick && !ar_fail_block);
   assign rd_mem_ar_offer_o = fast_pick || ar_arb_valid;
   assign rd_mem_ar_o = fast_pick ? data_ar(
       rd_alloc_slot_i, rd_alloc_req_i

@@ -79,6 +79,10 @@ module bm_trk_write
     output logic                                   wr_mem_ar_valid_o,
     output dn_ar_t                                 wr_mem_ar_o,
     input  logic                                   mem_wr_ar_ready_i,
+    // the tracker's AR output register and whether m_axi AR shows it
+    input  logic                                   trk_mem_ar_valid_i,
+    input  chk_slot_t                              trk_mem_ar_slot_i,
+    input  logic                                   mem_trk_ar_shown_i,
     input  logic                                   mem_data_r_valid_i,
     input  dn_r_t                                  mem_data_r_i,
     output logic                                   trk_mem_aw_valid_o,
@@ -168,6 +172,8 @@ module bm_trk_write
   logic [SLOTS-1:0] ar_take;
   logic [SLOTS-1:0] job_take;
   logic [SLOTS-1:0] aw_take;
+  logic [SLOTS-1:0] aw_fire;
+  logic [SLOTS-1:0] ar_offer;
   logic [SLOTS-1:0] b_take;
   logic [SLOTS-1:0] in_incr;
   logic [SLOTS-1:0] merge_kept;
@@ -286,6 +292,8 @@ module bm_trk_write
     assign wr_discard_o[s] = (state_q[s] == SLOT_DROP) || ((state_q[s] == SLOT_OLD) && held[s]);
 
     assign mask_waiting[s] = wr_mac_mask_valid_o && (wr_mac_mask_o.slot == check_slot(s));
+    assign ar_offer[s] = trk_mem_ar_valid_i && mem_trk_ar_shown_i
+        && (trk_mem_ar_slot_i == check_slot(s));
 
     bm_trk_write_slot #(
         .TAG_WRITE_RSP(TAG_WRITE_RSP)
@@ -328,8 +336,10 @@ module bm_trk_write
         .mask_take_i(mask_take[s]),
         .cache_take_i(cache_take[s]),
         .ar_take_i(ar_take[s]),
+        .ar_offer_i(ar_offer[s]),
         .job_take_i(job_take[s]),
         .aw_take_i(aw_take[s]),
+        .aw_fire_i(aw_fire[s]),
         .b_take_i(b_take[s]),
         .ovf_take_i(ovf_take[s]),
         .ovf_loaded_i(ovf_loaded[s]),
@@ -486,7 +496,7 @@ module bm_trk_write
   );
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_aw_want
-    assign aw_want[s] = (state_q[s] == SLOT_AW)
+    assign aw_want[s] = ((state_q[s] == SLOT_AW) && !flags_q[s].sent)
         || (pass_head_valid && pass_head == SLOT_W'(s) && state_q[s] == SLOT_PASS);
   end
 
@@ -526,6 +536,7 @@ module bm_trk_write
       .ar_take_o           (ar_take),
       .job_take_o          (job_take),
       .aw_take_o           (aw_take),
+      .aw_fire_o           (aw_fire),
       .b_take_o            (b_take),
       .w_done_o            (w_done),
       .row_full_o          (row_full),

@@ -36,6 +36,7 @@ module bm_trk_write_service
     output logic          [NUM_WRITE_TRACKERS-1:0] ar_take_o,
     output logic          [NUM_WRITE_TRACKERS-1:0] job_take_o,
     output logic          [NUM_WRITE_TRACKERS-1:0] aw_take_o,
+    output logic          [NUM_WRITE_TRACKERS-1:0] aw_fire_o,
     output logic          [NUM_WRITE_TRACKERS-1:0] b_take_o,
     output logic          [NUM_WRITE_TRACKERS-1:0] w_done_o,
     output beat_mask_t    [NUM_WRITE_TRACKERS-1:0] row_full_o,
@@ -283,8 +284,11 @@ module bm_trk_write_service
   );
 
   // Old-line reads. Their ready follows the read side's AR offer, so the register is refilled
-  // only when empty to keep the read arbitration off the slots' state registers.
+  // only when empty to keep the read arbitration off the slots' state registers. The fail bit
+  // hides a waiting read at once and drops it, so none reaches the AR output register after the
+  // first fail cycle.
   logic [SLOT_W-1:0] unused_ar_slot;
+  logic ar_pick_valid;
 
   bm_trk_pick #(
       .NUM_SLOTS (SLOTS),
@@ -293,18 +297,21 @@ module bm_trk_write_service
   ) u_ar_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .drop_i       (1'b0),
+      .drop_i       (cfg_i.fail),
       .req_i        (ar_want_i),
       .payload_i    (ar_payload),
       .take_o       (ar_take_o),
-      .out_valid_o  (wr_mem_ar_valid_o),
+      .out_valid_o  (ar_pick_valid),
       .out_slot_o   (unused_ar_slot),
       .out_payload_o(wr_mem_ar_o),
       .out_ready_i  (mem_wr_ar_ready_i)
   );
 
-  // Downstream AWs
-  logic [SLOT_W-1:0] unused_aw_slot;
+  assign wr_mem_ar_valid_o = ar_pick_valid && !cfg_i.fail;
+
+  // Downstream AWs. The memory port takes no protected AW in the fail state, and the register
+  // drops one that waits then. Pass-through AWs go on.
+  logic [SLOT_W-1:0] aw_out_slot;
 
   bm_trk_pick #(
       .NUM_SLOTS(SLOTS),
@@ -312,15 +319,18 @@ module bm_trk_write_service
   ) u_aw_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .drop_i       (1'b0),
+      .drop_i       (cfg_i.fail && trk_mem_aw_valid_o && !trk_mem_aw_o.pass),
       .req_i        (aw_want_i),
       .payload_i    (aw_payload),
       .take_o       (aw_take_o),
       .out_valid_o  (trk_mem_aw_valid_o),
-      .out_slot_o   (unused_aw_slot),
+      .out_slot_o   (aw_out_slot),
       .out_payload_o(trk_mem_aw_o),
       .out_ready_i  (mem_trk_aw_ready_i)
   );
+
+  assign aw_fire_o = {SLOTS{trk_mem_aw_valid_o && mem_trk_aw_ready_i}}
+      & (SLOTS'(1) << aw_out_slot);
 
   // Upstream B
   logic [SLOT_W-1:0] unused_b_slot;
@@ -521,7 +531,6 @@ module bm_trk_write_service
     unused_open_slot,
     unused_mask_slot,
     unused_ar_slot,
-    unused_aw_slot,
     unused_b_slot,
     cfg_i,
     cache_wr_rsp_i.miss,

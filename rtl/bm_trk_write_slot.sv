@@ -51,8 +51,10 @@ module bm_trk_write_slot
     input  logic                     mask_take_i,
     input  logic                     cache_take_i,
     input  logic                     ar_take_i,
+    input  logic                     ar_offer_i,
     input  logic                     job_take_i,
     input  logic                     aw_take_i,
+    input  logic                     aw_fire_i,
     input  logic                     b_take_i,
     input  logic                     ovf_take_i,
     input  logic                     ovf_loaded_i,
@@ -204,6 +206,7 @@ module bm_trk_write_slot
           flags_d.ar_sent = 1'b1;
           flags_d.r_ok = 1'b1;
         end
+        if (ar_offer_i) flags_d.ar_offered = 1'b1;
         if (r_hit_i) begin
           if (r_resp_i != AXI_RESP_OKAY) flags_d.r_ok = 1'b0;
           if (r_last_i) flags_d.r_done = 1'b1;
@@ -222,10 +225,11 @@ module bm_trk_write_slot
           flags_d.pad_want   = ~row_full_i;
         end
 
-        // In the fail_i state only the data read in flight is waited for
+        // In the fail state only a data read that was offered on m_axi is waited for. One that
+        // was not is withdrawn by the first fail cycle.
         if (held_i) begin
           state_d = SLOT_DROP;
-        end else if (fail_i && (flags_q.r_done || (!flags_q.ar_sent && !ar_take_i))) begin
+        end else if (fail_i && (flags_q.r_done || !(flags_q.ar_offered || ar_offer_i))) begin
           resp_d  = AXI_RESP_SLVERR;
           state_d = SLOT_RESP;
         end else if (old_complete) begin
@@ -241,10 +245,11 @@ module bm_trk_write_slot
 
       // Merge dropped on a blocked page
       SLOT_DROP: begin
+        if (ar_offer_i) flags_d.ar_offered = 1'b1;
         if (r_hit_i && r_last_i) flags_d.r_done = 1'b1;
         if (cache_hit_i) flags_d.tag_done = 1'b1;
         if (result_hit_i) flags_d.result_done = 1'b1;
-        if (fail_i && (flags_q.r_done || !flags_q.ar_sent)) begin
+        if (fail_i && (flags_q.r_done || !(flags_q.ar_offered || ar_offer_i))) begin
           resp_d  = AXI_RESP_SLVERR;
           state_d = SLOT_RESP;
         end else if (drop_quiet) begin
@@ -378,8 +383,11 @@ module bm_trk_write_slot
         end
       end
 
+      // The write counts as sent once the memory port has taken its AW, which is on m_axi from
+      // the next cycle. The port takes none in the fail state, and the pick register drops it.
       SLOT_AW: begin
-        if (aw_take_i) begin
+        if (aw_take_i) flags_d.sent = 1'b1;
+        if (aw_fire_i) begin
           state_d = SLOT_DOWN;
         end else if (fail_i) begin
           resp_d  = AXI_RESP_SLVERR;
@@ -418,7 +426,8 @@ module bm_trk_write_slot
   assign slot_event = alloc_hit_i || ctr_hit_i || pad_hit_i || cache_hit_i
       || cache_accept_hit_i || result_hit_i || gen_hit_i || r_hit_i || b_hit_i
       || job_done_hit_i || open_done_hit_i || ctr_take_i || pad_take_i || open_take_i || mask_take_i
-      || cache_take_i || ar_take_i || job_take_i || aw_take_i || b_take_i;
+      || cache_take_i || ar_take_i || ar_offer_i || job_take_i || aw_take_i || aw_fire_i
+      || b_take_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -2,6 +2,7 @@
 bind bm_mem_port bm_mem_port_checker u_mem_port_checker (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
+    .ctrl_fail_i          (ctrl_fail_i),
     .m_axi_awvalid_o      (m_axi_awvalid_o),
     .m_axi_awready_i      (m_axi_awready_i),
     .m_axi_awid_o         (m_axi_awid_o),
@@ -42,6 +43,10 @@ bind bm_mem_port bm_mem_port_checker u_mem_port_checker (
     .trk_mem_ar_valid_i   (trk_mem_ar_valid_i),
     .trk_mem_ar_i         (trk_mem_ar_i),
     .mem_trk_ar_ready_o   (mem_trk_ar_ready_o),
+    .mem_trk_ar_shown_o   (mem_trk_ar_shown_o),
+    .trk_mem_aw_i         (trk_mem_aw_i),
+    .mem_trk_aw_ready_o   (mem_trk_aw_ready_o),
+    .ar_drop_trk          (ar_drop_trk),
     .mem_data_r_valid_o   (mem_data_r_valid_o),
     .trk_mem_pass_rready_i(trk_mem_pass_rready_i),
     .mac_mem_rready_hold_i(mac_mem_rready_hold_i),

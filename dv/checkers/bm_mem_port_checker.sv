@@ -4,6 +4,7 @@ module bm_mem_port_checker
 (
     input logic                      clk_i,
     input logic                      rst_ni,
+    input logic                      ctrl_fail_i,
     input logic                      m_axi_awvalid_o,
     input logic                      m_axi_awready_i,
     input logic   [      M_ID_W-1:0] m_axi_awid_o,
@@ -44,6 +45,10 @@ module bm_mem_port_checker
     input logic                      trk_mem_ar_valid_i,
     input dn_ar_t                    trk_mem_ar_i,
     input logic                      mem_trk_ar_ready_o,
+    input logic                      mem_trk_ar_shown_o,
+    input dn_aw_t                    trk_mem_aw_i,
+    input logic                      mem_trk_aw_ready_o,
+    input logic                      ar_drop_trk,
     input logic                      mem_data_r_valid_o,
     input logic                      trk_mem_pass_rready_i,
     input logic                      mac_mem_rready_hold_i,
@@ -325,7 +330,7 @@ module bm_mem_port_checker
 
   // Tracker fast path and engine turns
   a_ar_fast_path :
-  assert property (trk_mem_ar_valid_i && mem_trk_ar_ready_o
+  assert property (trk_mem_ar_valid_i && mem_trk_ar_ready_o && !ar_drop_trk
       |-> m_axi_arvalid_o && m_axi_arready_i && {
       m_axi_arid_o,
       m_axi_araddr_o,
@@ -353,7 +358,30 @@ module bm_mem_port_checker
       |-> mem_trk_ar_ready_o);
 
   a_ar_ready_only_with_port :
-  assert property (mem_trk_ar_ready_o |-> m_axi_arready_i);
+  assert property (mem_trk_ar_ready_o && !ar_drop_trk |-> m_axi_arready_i);
+
+  a_ar_shown :
+  assert property (mem_trk_ar_shown_o == !(m_axi_arvalid_o && m_axi_arid_o[M_ID_W-1]));
+
+  // Fail state. A protected tracker read that m_axi does not show is dropped, one that it shows
+  // is never dropped, and no protected tracker AW is taken.
+  a_fail_drops_hidden_read :
+  assert property (ctrl_fail_i && trk_mem_ar_valid_i && !trk_mem_ar_i.pass
+      && !mem_trk_ar_shown_o |-> ar_drop_trk && mem_trk_ar_ready_o);
+
+  a_drop_only_hidden :
+  assert property (ar_drop_trk |-> ctrl_fail_i && !mem_trk_ar_shown_o && !trk_mem_ar_i.pass
+      && !ar_take_trk);
+
+  a_fail_takes_no_protected_aw :
+  assert property (ctrl_fail_i && trk_mem_aw_valid_i && !trk_mem_aw_i.pass
+      |-> !mem_trk_aw_ready_o);
+
+  c_fail_drops_read :
+  cover property (ar_drop_trk);
+
+  c_fail_refuses_aw :
+  cover property (ctrl_fail_i && trk_mem_aw_valid_i && !trk_mem_aw_i.pass);
 
   a_engine_waits_for_shown_read :
   assert property (trk_mem_ar_valid_i && !m_axi_arready_i && !m_axi_arid_o[M_ID_W-1]
@@ -414,6 +442,6 @@ module bm_mem_port_checker
   cover property (!w_order_push_ready);
 
   logic unused_checker_inputs;
-  assign unused_checker_inputs = ^{trk_mem_ar_i.slot, trk_mem_ar_i.pass};
+  assign unused_checker_inputs = ^{trk_mem_ar_i.slot};
 
 endmodule

@@ -49,6 +49,7 @@ bind bm_req_tracker bm_req_tracker_checker #(
     .trk_mem_ar_valid_o    (trk_mem_ar_valid_o),
     .trk_mem_ar_o          (trk_mem_ar_o),
     .mem_trk_ar_ready_i    (mem_trk_ar_ready_i),
+    .mem_trk_ar_shown_i    (mem_trk_ar_shown_i),
     .mem_data_r_i          (mem_data_r_i),
     .trk_mem_aw_valid_o    (trk_mem_aw_valid_o),
     .trk_mem_aw_o          (trk_mem_aw_o),

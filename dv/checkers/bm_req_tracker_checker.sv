@@ -58,6 +58,7 @@ module bm_req_tracker_checker
     input logic                                trk_mem_ar_valid_o,
     input dn_ar_t                              trk_mem_ar_o,
     input logic                                mem_trk_ar_ready_i,
+    input logic                                mem_trk_ar_shown_i,
     input dn_r_t                               mem_data_r_i,
     input logic                                trk_mem_aw_valid_o,
     input dn_aw_t                              trk_mem_aw_o,
@@ -286,9 +287,24 @@ module bm_req_tracker_checker
   // No data read of a protected line while an older write to it is pending
   logic ar_read_fire;
   logic [READ_SLOT_W-1:0] ar_read_slot;
-  assign ar_read_fire = trk_mem_ar_valid_o && mem_trk_ar_ready_i && !trk_mem_ar_o.pass
+  assign ar_read_fire = trk_mem_ar_valid_o && mem_trk_ar_ready_i && mem_trk_ar_shown_i
+      && !trk_mem_ar_o.pass
       && (trk_mem_ar_o.slot < CHK_SLOT_W'(CHK_SLOT_WRITE_BASE));
   assign ar_read_slot = READ_SLOT_W'(trk_mem_ar_o.slot);
+
+  // From the cycle after the first fail cycle, m_axi AR shows no protected read of the tracker
+  // that it did not already show, and it keeps showing that one until its handshake
+  logic ar_shown_protected;
+  assign ar_shown_protected = trk_mem_ar_valid_o && mem_trk_ar_shown_i && !trk_mem_ar_o.pass;
+
+  fail_no_new_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_i.fail && $past(cfg_i.fail) && ar_shown_protected |-> $past(
+      ar_shown_protected && !mem_trk_ar_ready_i
+  ) && $stable(
+      trk_mem_ar_o
+  ))
+  else $error("protected read newly offered on m_axi in the fail state");
 
   read_ar_after_older_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -462,7 +478,8 @@ module bm_req_tracker_checker
 
   line_write_read_after_older :
   assert property (@(posedge clk_i) disable iff (!rst_ni || cfg_i.fail)
-      trk_mem_ar_valid_o && mem_trk_ar_ready_i && ar_from_write |-> !line_write_waits[ar_write_slot])
+      trk_mem_ar_valid_o && mem_trk_ar_ready_i && mem_trk_ar_shown_i && ar_from_write
+      |-> !line_write_waits[ar_write_slot])
   else
     $error(
         "write slot %0d reads its old line before the older requests of its line", ar_write_slot

@@ -286,19 +286,31 @@ module bm_trk_write_checker
   ))
   else $error("MAC-line access dropped or changed");
 
+  // Old-line reads and protected AWs are withdrawn in the fail state, but only when not taken
   a_ar_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_mem_ar_valid_o && !mem_wr_ar_ready_i |=> wr_mem_ar_valid_o && $stable(
+      wr_mem_ar_valid_o && !mem_wr_ar_ready_i |=> cfg_i.fail || wr_mem_ar_valid_o && $stable(
       wr_mem_ar_o
   ))
   else $error("old-line read dropped or changed");
 
+  a_ar_none_in_fail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_i.fail |-> !wr_mem_ar_valid_o)
+  else $error("old-line read offered in the fail state");
+
   a_aw_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      trk_mem_aw_valid_o && !mem_trk_aw_ready_i |=> trk_mem_aw_valid_o && $stable(
+      trk_mem_aw_valid_o && !mem_trk_aw_ready_i && !(cfg_i.fail && !trk_mem_aw_o.pass)
+      |=> trk_mem_aw_valid_o && $stable(
       trk_mem_aw_o
   ))
   else $error("downstream AW dropped or changed");
+
+  a_aw_fail_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trk_mem_aw_valid_o && !trk_mem_aw_o.pass && cfg_i.fail |=> !trk_mem_aw_valid_o
+      || trk_mem_aw_o.pass)
+  else $error("protected AW kept in the fail state");
 
   a_w_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

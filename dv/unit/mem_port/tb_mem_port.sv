@@ -56,6 +56,8 @@ module tb_mem_port #(
   logic trk_ar_valid;
   dn_ar_t trk_ar;
   logic trk_ar_ready;
+  logic trk_ar_shown;
+  logic fail;
   logic data_r_valid;
   dn_r_t data_r;
   logic pass_rready;
@@ -103,6 +105,7 @@ module tb_mem_port #(
   ) dut (
       .clk_i                (clk),
       .rst_ni               (rst_n),
+      .ctrl_fail_i          (fail),
       .m_axi_awvalid_o      (m_axi_awvalid),
       .m_axi_awready_i      (m_axi_awready),
       .m_axi_awid_o         (m_axi_awid),
@@ -143,6 +146,7 @@ module tb_mem_port #(
       .trk_mem_ar_valid_i   (trk_ar_valid),
       .trk_mem_ar_i         (trk_ar),
       .mem_trk_ar_ready_o   (trk_ar_ready),
+      .mem_trk_ar_shown_o   (trk_ar_shown),
       .mem_data_r_valid_o   (data_r_valid),
       .mem_data_r_o         (data_r),
       .trk_mem_pass_rready_i(pass_rready),
@@ -841,6 +845,7 @@ module tb_mem_port #(
 
   initial begin
     rst_n = 1'b0;
+    fail = 1'b0;
     cycle = 0;
     generate_traffic = 0;
     first_access_pending = 0;
