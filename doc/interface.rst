@@ -43,7 +43,9 @@ address buses (IDs, response codes, last flags, ``prdata_o``, ``pslverr_o``,
 ``irq_o``) is known from the first clock edge after ``rst_ni`` falls, whether
 its VALID is asserted or not. Data and address buses are known while their
 VALID is asserted. From the second cycle after release every port works
-normally.
+normally. An APB access set up before the second cycle after release is
+answered as if set up in that cycle, with PREADY in the fourth cycle after
+release.
 
 The block forgets every transaction it had on its ports. The neighbours must
 therefore be reset with it. ``rst_ni`` may be asserted while transfers are
@@ -191,6 +193,9 @@ inside the metadata area     SLVERR, no memory  pass-through
                              access
 elsewhere                    pass-through       pass-through
 ===========================  =================  ==========================
+
+In the fail state the region is the one that REGION_BASE and REGION_SIZE
+hold, also when the fail state was entered from bypass mode.
 
 Because AXI bursts do not cross a 4 KiB boundary, and the region and the
 metadata area are 4 KiB aligned, a burst lies wholly in one class.
@@ -616,15 +621,16 @@ Fail       ``fail_i``, a fatal event, or a tamper  keys, round keys, hash powers
 ========== ======================================= ===============================================
 
 Entering protected mode. Software writes CTRL.BYPASS to 0. The block checks
-the configuration: ``s`` from 26 to 34, ``B`` aligned to ``S``,
-``META_BASE`` 4 KiB aligned, the metadata area not overlapping the region,
-and keys loaded since the last zeroization. If a check fails, the enable is
-refused. EVENTS.REFUSED and the matching REFUSE_REASON bits are set,
-CTRL.BYPASS reads 1 again and nothing else changes. Otherwise STATUS.CHANGING
-is set, no new AR or AW is accepted, and once every accepted request has its
-response the derived addresses are computed, the root is cleared, the mode
-becomes protected, STATUS.CHANGING clears, EVENTS.MODE_DONE is set and
-requests are accepted again.
+the configuration: ``s`` from 26 to 34, ``B`` aligned to ``S``, ``META_BASE``
+4 KiB aligned, the metadata area not overlapping the region, and keys loaded
+and derived (STATUS.KEYS_READY set) since the last zeroization. If a check
+fails, the enable is refused. EVENTS.REFUSED and the matching REFUSE_REASON
+bits are set, CTRL.BYPASS reads 1 again and nothing else changes. Otherwise
+STATUS.CHANGING is set, no new AR or AW is accepted, and once every accepted
+request has its response (a request has its response once its last R beat or
+its B has been transferred) the derived addresses are computed, the root is
+cleared, the mode becomes protected, STATUS.CHANGING clears, EVENTS.MODE_DONE
+is set and requests are accepted again.
 
 Leaving protected mode. Software writes CTRL.BYPASS to 1. No new AR or AW is
 accepted until every accepted request has its response and every downstream
@@ -642,35 +648,41 @@ Wiping. Whenever the keys are zeroized (leaving protected mode, and the fail
 state), the request tracker's buffers, which hold plaintext, ciphertext and
 pads, are overwritten with zeros once the requests in flight have their
 responses. The stored tags of writes hold neither and are not wiped.
-STATUS.WIPING reads 1 while the wipe runs (under 200 cycles from the last
-upstream response), and STATUS.CHANGING does not clear before it has
+STATUS.WIPING reads 1 while the wipe runs (under 200 cycles from the later of
+the last upstream response and the last response to the block's own
+downstream transactions), and STATUS.CHANGING does not clear before it has
 finished. A reset does not wipe the buffers, and nothing in them can be read
 through a port.
 
-Fail state. ``fail_i`` takes effect three cycles after it is first sampled
-high, and every fault of type 4, 6 or 7, as well as a tamper fault (type 1 or
-5, and type 2 from page re-encryption) while CTRL.FAIL_ON_TAMPER is set,
-enters the fail state at once. STATUS.MODE reads 2 from the first fail cycle,
-EVENTS.FAIL is set and the keys are zeroized in that cycle. An AR or AW
-whose handshake completes in the first fail cycle is classified in the mode
-before the fail and answered like a request that was in flight at the fail. A mode change in
-progress ends without MODE_DONE or REFUSED. No new AR or AW is accepted (and
+Fail state. If ``fail_i`` is first sampled high at the clock edge that ends
+cycle ``t``, cycle ``t + 3`` is the first fail cycle. Every fault of type 4,
+6 or 7, as well as a tamper fault (type 1 or 5, and type 2 from page
+re-encryption) while CTRL.FAIL_ON_TAMPER is set, enters the fail state at
+once. STATUS.MODE reads 2 from the first fail cycle, EVENTS.FAIL is set and
+the keys are zeroized in that cycle. An AR or AW whose handshake completes in
+the first fail cycle is classified in the mode before the fail and answered
+like a request that was in flight at the fail. A mode change in progress ends
+without MODE_DONE or REFUSED. No new AR or AW is accepted (and
 STATUS.CHANGING reads 1) until the requests in flight have their responses
 and the metadata state is invalidated, then traffic is accepted again, with
 region accesses answered SLVERR. No write-back starts in the fail state. An
 eviction write-back whose AW is still waiting in the memory port when the
 fail state begins is withdrawn. A write whose AW has been sent downstream
-completes, and so may a node write of an update walk that was already
-waiting in the memory port. At most 16 engine writes (eight eviction-buffer
-entries and eight node writes of update walks) therefore have an AW or W
-transfer on the downstream port after the first fail cycle, and none once
-STATUS.CHANGING has cleared. From the first fail cycle no request in flight
-waits for a walk, a metadata fetch, a counter increment or an engine write.
-A request whose own downstream read or write has had its AR or AW sent is
-answered once that transaction has its response, and every other request in
-flight is answered without a memory access. So a write in flight gets its B
-at most 64 cycles after the later of the first fail cycle and the B of its
-own downstream write, counting only cycles in which BREADY is high. In the
+completes, and so may a node write of an update walk that was already waiting
+in the memory port. At most 16 engine writes (eight eviction-buffer entries
+and eight node writes of update walks) therefore have an AW or W transfer on
+the downstream port after the first fail cycle, and none once STATUS.CHANGING
+has cleared. From the first fail cycle no request in flight waits for a walk,
+a metadata fetch, a counter increment or an engine write. A downstream read
+or write counts as sent once its AR or AW is offered on ``m_axi``, because
+AXI keeps an offered address until its handshake. A request whose own
+downstream read or write is offered in or before the first fail cycle is
+answered once that transaction has its response. From the next cycle on, no
+AR or AW of a request that was in flight at the fail is newly offered, and
+every such request is answered without a memory access. So a write in flight
+gets its B at most 64 cycles after the latest of the first fail cycle, the
+response to its own downstream read or write, and the B of the write before
+it with the same ID, counting only cycles in which BREADY is high. In the
 fail state writes to CTRL and to the configuration registers answer PSLVERR,
 EVENTS and IRQ_ENABLE stay writable, and key offers are never acknowledged.
 If ``fail_i`` is still high after a reset, the fail state is entered again.
@@ -679,7 +691,9 @@ Keys. A load is offered by raising ``key_valid_i`` with both keys, which must
 stay stable until ``key_ack_o``. A load is acknowledged only in bypass mode.
 It replaces any keys loaded before. STATUS.KEYS_READY is set once both
 engines have derived their round keys and hash powers, and EVENTS.KEY_LOADED
-is set with it. A key pair serves one protected session only.
+is set with it. A new load clears KEYS_READY at its acknowledge, and it is
+set again once the new pair is derived. A key pair serves one protected
+session only.
 
 The key manager must supply, at every load including the first after reset,
 an encryption key and a MAC key that have never been used before. The block
@@ -700,12 +714,13 @@ manager and acknowledged once the block is back in bypass mode.
 Registers
 ---------
 
-All registers are 32 bits wide. Every access takes one wait state, and
-PRDATA and PSLVERR are valid with PREADY. PSTRB applies byte by byte to
-writable registers. An access to an unmapped offset or to an address with
-bits 1:0 not zero, a write to a read-only register and a write to a
-configuration register outside bypass mode answer PSLVERR and change
-nothing.
+All registers are 32 bits wide. Every access takes one wait state, and PRDATA
+and PSLVERR are valid with PREADY. A write changes the register at the end of
+the first access cycle, so the new value is in place in the cycle in which
+PREADY is high. PSTRB applies byte by byte to writable registers. An access
+to an unmapped offset or to an address with bits 1:0 not zero, a write to a
+read-only register and a write to a configuration register outside bypass
+mode answer PSLVERR and change nothing.
 
 ======  ==============  =====================  =================================================
 Offset  Name            Access                 Fields
@@ -722,11 +737,11 @@ Offset  Name            Access                 Fields
 0x014   REFUSE_REASON   RO                     bit 0 size out of range, bit 1 region base
                                                misaligned, bit 2 metadata base misaligned or
                                                overlapping, bit 3 keys not ready
-0x020   REGION_BASE_LO  RW in bypass           address bits 31:0
-0x024   REGION_BASE_HI  RW in bypass           bits 7:0 are address bits 39:32
+0x020   REGION_BASE_LO  RW in bypass           address bits 31:0 (reset 0)
+0x024   REGION_BASE_HI  RW in bypass           bits 7:0 are address bits 39:32 (reset 0)
 0x028   REGION_SIZE     RW in bypass           bits 5:0 are ``s`` (reset 26)
-0x030   META_BASE_LO    RW in bypass           address bits 31:0
-0x034   META_BASE_HI    RW in bypass           bits 7:0 are address bits 39:32
+0x030   META_BASE_LO    RW in bypass           address bits 31:0 (reset 0)
+0x034   META_BASE_HI    RW in bypass           bits 7:0 are address bits 39:32 (reset 0)
 0x040   FAULT_ADDR_LO   RO                     fault address bits 31:0
 0x044   FAULT_ADDR_HI   RO                     bits 7:0 are fault address bits 39:32
 0x048   FAULT_INFO      RO                     bit 0 VALID, bits 4:1 TYPE, bit 5 WRITE,
@@ -767,12 +782,13 @@ reads the low word first. DECRYPTED adds 64 for every line that was read from
 memory, passed its tag check and was decrypted for an upstream read or a
 partial-write merge. VALIDATED adds 64 for every data line whose tag was
 compared, whether or not it matched, including the comparisons of page
-re-encryption. A line never written (major and minor zero) is neither read
-nor compared, so it adds to neither counter. A data read that memory answers
-with an error is compared but not decrypted, so it adds to VALIDATED only.
-Both count only in protected mode outside the fail state,
-clear at reset and wrap at 2^48. Their six low bits always read 0. Reading
-the high word without a low read returns the last captured value.
+re-encryption. A line never written (major and minor zero) is neither
+decrypted nor compared (its data read may still be issued), so it adds to
+neither counter. A data read that memory answers with an error is compared
+but not decrypted, so it adds to VALIDATED only. Both count only in protected
+mode outside the fail state, clear at reset and wrap at 2^48. Their six low
+bits always read 0. Reading the high word without a low read returns the last
+captured value.
 
 STATUS.IDLE is set after 16 consecutive cycles in which no request is
 outstanding and no unit outside control has a register or RAM enable
@@ -935,10 +951,12 @@ After a protected write whose downstream write response is an error, a read
 of that line returns either that write's data or an error, until the line is
 written again with a full write.
 
-In the fail state every request in flight gets exactly one response, with
-SLVERR and zero data for region accesses once their downstream transactions
-have completed, and every later region access gets SLVERR with zero data
-without a memory access.
+In the fail state every request in flight gets exactly one response, once
+its downstream transactions have completed. A read that had passed its check
+and was queued for the R channel before the first fail cycle returns its data
+with OKAY. Every other region request in flight gets SLVERR with zero data,
+and every later region access gets SLVERR with zero data without a memory
+access.
 
 Performance
 -----------
@@ -958,7 +976,8 @@ least 8,192 lines, several IDs in flight, starting with none of the stream's
 counter blocks, MAC lines or tree nodes on chip. The stream then fetches one
 MAC line per 8 lines and one counter block per page as it runs, so the
 downstream port carries ``1 + 1/8 + 1/64`` line reads for each line returned,
-which sets a ceiling near 87.7%.
+which sets a ceiling near 87.7%. The share is the stream's data beats over
+the cycles from its first AR handshake to its last RLAST.
 
 After 16 idle cycles no register outside the control unit is enabled, and at
 25% random load the AES stage enables are active at most 35% of cycles. The
