@@ -678,8 +678,9 @@ or write counts as sent once its AR or AW is offered on ``m_axi``, because
 AXI keeps an offered address until its handshake. A request whose own
 downstream read or write is offered in or before the first fail cycle is
 answered once that transaction has its response. From the next cycle on, no
-AR or AW of a request that was in flight at the fail is newly offered, and
-every such request is answered without a memory access. So a write in flight
+AR or AW of a region request that was in flight at the fail is newly
+offered, and every such request is answered without a memory access.
+Pass-through requests go downstream as usual. So a write in flight
 gets its B at most 64 cycles after the latest of the first fail cycle, the
 response to its own downstream read or write, and the B of the write before
 it with the same ID, counting only cycles in which BREADY is high. In the
@@ -766,12 +767,14 @@ captured and LOST is set. EVENTS.FAULT is set for every fault, captured or
 lost. A ``fail_i`` fault has type 9 and zero address, ID and level. Type 8 is
 reserved. The fault types are 1 data tag
 mismatch, 2 downstream error on a data access, 3 downstream error on a
-metadata read, 4 downstream error on a metadata write-back, 5 tree node
+metadata read, 4 metadata lost (a downstream error on a metadata write-back, or a second
+error on the MAC-line fill of a write whose counter has moved), 5 tree node
 mismatch in a verify walk, 6 mismatch or read error in an update walk, 7 major
 counter wrap, 9 ``fail_i``. LEVEL is the tree level of a tree fault and zero
 otherwise. ID and WRITE belong to the upstream request, where there is one.
-A fault raised for one data line (a tag mismatch, a data error, or an error
-on the line's MAC line during re-encryption) carries that line's address.
+A fault raised for one data line (a tag mismatch, a data error, an error
+on the line's MAC line during re-encryption, or the second MAC-line error of
+a write) carries that line's address.
 Other metadata and tree faults carry the address of the metadata line that
 failed (the node that did not match its parent's entry, or the line whose read
 or write erred), and a major wrap carries the page's address.
@@ -946,6 +949,14 @@ so a request that looks it up later, for example a write queued behind an
 increment to the same counter block, starts a new fetch and gets whatever
 that fetch gives. In both cases no counter is incremented for a request that
 gets SLVERR.
+
+A protected write reads its MAC line through the metadata cache before it
+increments its counter, so an error on that fill answers the write with
+SLVERR and leaves the counter unchanged. If the MAC line has left the cache
+by the time the new tag is written, it is fetched again. An error on that
+fetch is retried once, and a second error records a fault of type 4 with the
+write's line address and ID and enters the fail state, because the counter
+has moved and the line's old contents can no longer be checked.
 
 After a protected write whose downstream write response is an error, a read
 of that line returns either that write's data or an error, until the line is
