@@ -94,6 +94,7 @@ module bm_req_tracker
     output logic                           trk_mem_ar_valid_o,
     output dn_ar_t                         trk_mem_ar_o,
     input  logic                           mem_trk_ar_ready_i,
+    input  logic                           mem_trk_ar_shown_i,
     input  logic                           mem_data_r_valid_i,
     input  dn_r_t                          mem_data_r_i,
     output logic                           trk_mem_pass_rready_o,
@@ -354,6 +355,9 @@ module bm_req_tracker
       .rd_mem_ar_offer_o(rd_ar_offer),
       .rd_mem_ar_o(rd_ar),
       .mem_rd_ar_ready_i(ar_out_free),
+      .trk_mem_ar_valid_i(trk_mem_ar_valid_o),
+      .trk_mem_ar_slot_i(trk_mem_ar_o.slot),
+      .mem_trk_ar_shown_i(mem_trk_ar_shown_i),
       .mem_data_r_valid_i(mem_data_r_valid_i),
       .mem_data_r_i(mem_data_r_i),
       .trk_mem_pass_rready_o(trk_mem_pass_rready_o),
@@ -428,6 +432,9 @@ module bm_req_tracker
       .wr_mem_ar_valid_o(wr_ar_valid),
       .wr_mem_ar_o(wr_ar),
       .mem_wr_ar_ready_i(ar_out_free && !rd_ar_offer),
+      .trk_mem_ar_valid_i(trk_mem_ar_valid_o),
+      .trk_mem_ar_slot_i(trk_mem_ar_o.slot),
+      .mem_trk_ar_shown_i(mem_trk_ar_shown_i),
       .mem_data_r_valid_i(mem_data_r_valid_i),
       .mem_data_r_i(mem_data_r_i),
       .trk_mem_aw_valid_o(trk_mem_aw_valid_o),
@@ -633,8 +640,25 @@ module bm_req_tracker
   assign tag_fault = mac_trk_result_valid_i && !mac_trk_result_match_i
       && mac_trk_result_slot_i < chk_slot_t'(CHK_SLOT_REENC_BASE)
       && !slot_discard[mac_trk_result_slot_i];
+
+  // Every R beat has its own response, so an error on any beat of a protected burst is kept until
+  // the last beat, which records one fault for the read. Data bursts never interleave on m_axi.
+  logic data_beat_err;
+  logic data_burst_err_q;
+
+  assign data_beat_err = mem_data_r_valid_i && !mem_data_r_i.pass
+      && mem_data_r_i.resp != AXI_RESP_OKAY;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_burst_err_q <= 1'b0;
+    end else if (mem_data_r_valid_i && (data_beat_err || data_burst_err_q)) begin
+      data_burst_err_q <= !mem_data_r_i.last;
+    end
+  end
+
   assign read_fault = mem_data_r_valid_i && mem_data_r_i.last && !mem_data_r_i.pass
-      && mem_data_r_i.resp != AXI_RESP_OKAY && !slot_discard[mem_data_r_i.slot];
+      && (data_beat_err || data_burst_err_q) && !slot_discard[mem_data_r_i.slot];
   assign write_fault = mem_trk_b_valid_i && mem_trk_b_i.resp != AXI_RESP_OKAY
       && write_protected_q[mem_trk_b_i.slot];
   assign fault_now = tag_fault || read_fault || write_fault;
@@ -683,8 +707,10 @@ module bm_req_tracker
   assign own_result = mac_trk_result_valid_i
       && (mac_trk_result_slot_i < chk_slot_t'(CHK_SLOT_REENC_BASE));
 
-  // A write tracker stays busy until its B has left
-  assign trk_ctrl_idle_o = rd_idle && (&wr_free) && !wr_alloc_valid;
+  // A request is outstanding until its B or its last R beat has been taken upstream, and a write
+  // tracker frees as its B enters the output register. The wipe writes every buffer.
+  assign trk_ctrl_idle_o = rd_idle && (&wr_free) && !wr_alloc_valid && !s_axi_bvalid_o
+      && !wipe_active_q;
 
   // The B of a freed write tracker and the requests that a fail left behind still wait in their
   // output registers, so every valid output keeps the clock running until it is taken. A ciphertext
