@@ -255,6 +255,10 @@ module bm_trk_write
 
   // Trackers
 
+  logic ar_shown;
+
+  assign ar_shown = trk_mem_ar_valid_i && mem_trk_ar_shown_i;
+
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     logic ctr_load;
     logic protected_kind;
@@ -292,8 +296,7 @@ module bm_trk_write
     assign wr_discard_o[s] = (state_q[s] == SLOT_DROP) || ((state_q[s] == SLOT_OLD) && held[s]);
 
     assign mask_waiting[s] = wr_mac_mask_valid_o && (wr_mac_mask_o.slot == check_slot(s));
-    assign ar_offer[s] = trk_mem_ar_valid_i && mem_trk_ar_shown_i
-        && (trk_mem_ar_slot_i == check_slot(s));
+    assign ar_offer[s] = ar_shown && (trk_mem_ar_slot_i == check_slot(s));
 
     bm_trk_write_slot #(
         .TAG_WRITE_RSP(TAG_WRITE_RSP)

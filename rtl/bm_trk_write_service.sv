@@ -329,8 +329,7 @@ module bm_trk_write_service
       .out_ready_i  (mem_trk_aw_ready_i)
   );
 
-  assign aw_fire_o = {SLOTS{trk_mem_aw_valid_o && mem_trk_aw_ready_i}}
-      & (SLOTS'(1) << aw_out_slot);
+  assign aw_fire_o = {SLOTS{trk_mem_aw_valid_o && mem_trk_aw_ready_i}} & (SLOTS'(1) << aw_out_slot);
 
   // Upstream B
   logic [SLOT_W-1:0] unused_b_slot;

@@ -374,8 +374,7 @@ module bm_mem_port_checker
       && !ar_take_trk);
 
   a_fail_takes_no_protected_aw :
-  assert property (ctrl_fail_i && trk_mem_aw_valid_i && !trk_mem_aw_i.pass
-      |-> !mem_trk_aw_ready_o);
+  assert property (ctrl_fail_i && trk_mem_aw_valid_i && !trk_mem_aw_i.pass |-> !mem_trk_aw_ready_o);
 
   c_fail_drops_read :
   cover property (ar_drop_trk);

@@ -299,8 +299,9 @@ module bm_req_tracker_checker
   assign ar_shown_protected = trk_mem_ar_valid_o && mem_trk_ar_shown_i && !trk_mem_ar_o.pass;
 
   fail_no_new_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cfg_i.fail && $past(cfg_i.fail) && ar_shown_protected |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_i.fail && $past(
+      cfg_i.fail
+  ) && ar_shown_protected |-> $past(
       ar_shown_protected && !mem_trk_ar_ready_i
   ) && $stable(
       trk_mem_ar_o
