@@ -212,6 +212,8 @@ module bm_req_tracker
   logic wr_decrypted;
   logic [MAX_READ_TRACKERS-1:0] rd_discard;
   logic [NUM_WRITE_TRACKERS-1:0] wr_discard;
+  logic wr_tag_lost_valid;
+  logic [WRITE_SLOT_W-1:0] wr_tag_lost_slot;
 
   bm_trk_intake #(
       .NUM_READ_TRACKERS(NUM_READ_TRACKERS)
@@ -452,7 +454,9 @@ module bm_req_tracker
       .seq_trk_block_page_i(seq_trk_block_page_i),
       .wr_page_busy_o(wr_page_busy),
       .wr_decrypted_o(wr_decrypted),
-      .wr_discard_o(wr_discard)
+      .wr_discard_o(wr_discard),
+      .wr_tag_lost_valid_o(wr_tag_lost_valid),
+      .wr_tag_lost_slot_o(wr_tag_lost_slot)
   );
 
   // Users of the blocked page
@@ -599,15 +603,19 @@ module bm_req_tracker
 
   // Fault events. The upstream ID of every slot and the class of every write are kept from
   // allocation, and the line address comes from the side that owns the slot. A tag mismatch wins
-  // over a data error in the same cycle, and the other event is dropped, which control would
-  // count as lost anyway. Data and checks that a held request drops on a blocked page are no
-  // faults, because the page may be rewritten under them.
+  // over a lost tag write, which wins over a data error, in the same cycle. A data error that
+  // loses is dropped, which control would count as lost anyway. Data and checks that a held
+  // request drops on a blocked page are no faults, because the page may be rewritten under them.
 
   logic [NUM_CHK_SLOTS-1:0][S_ID_W-1:0] slot_id_q;
   logic [NUM_WRITE_TRACKERS-1:0] write_protected_q;
   logic tag_fault;
   logic read_fault;
   logic write_fault;
+  logic lost_fault;
+  logic lost_held_q;
+  logic [WRITE_SLOT_W-1:0] lost_slot_q;
+  logic [WRITE_SLOT_W-1:0] lost_slot;
   logic [NUM_CHK_SLOTS-1:0] slot_discard;
   logic fault_now;
   chk_slot_t fault_slot;
@@ -661,12 +669,37 @@ module bm_req_tracker
       && (data_beat_err || data_burst_err_q) && !slot_discard[mem_data_r_i.slot];
   assign write_fault = mem_trk_b_valid_i && mem_trk_b_i.resp != AXI_RESP_OKAY
       && write_protected_q[mem_trk_b_i.slot];
-  assign fault_now = tag_fault || read_fault || write_fault;
+
+  // A lost tag write that meets a tag mismatch is held until it goes out rather than dropped,
+  // because only its fault takes the block into the fail state that answers the write. One slot
+  // at most loses its tag write per cycle, and a second one that meets a held one is dropped,
+  // since the held fault brings the fail state anyway.
+  assign lost_fault = wr_tag_lost_valid || lost_held_q;
+  assign lost_slot = lost_held_q ? lost_slot_q : wr_tag_lost_slot;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_held_q <= 1'b0;
+    end else if (lost_fault) begin
+      lost_held_q <= tag_fault;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (tag_fault && wr_tag_lost_valid && !lost_held_q) begin
+      lost_slot_q <= wr_tag_lost_slot;
+    end
+  end
+
+  assign fault_now = tag_fault || lost_fault || read_fault || write_fault;
 
   always_comb begin
     if (tag_fault) begin
       fault_slot = mac_trk_result_slot_i;
       fault_type = FAULT_DATA_TAG;
+    end else if (lost_fault) begin
+      fault_slot = write_chk_slot(lost_slot);
+      fault_type = FAULT_META_WRITE;
     end else if (read_fault) begin
       fault_slot = mem_data_r_i.slot;
       fault_type = FAULT_DATA_RESP;
@@ -724,6 +757,6 @@ module bm_req_tracker
       || mem_data_r_valid_i || mem_trk_b_valid_i || trk_ctr_valid_o || trk_pad_valid_o
       || trk_mac_open_valid_o || trk_mac_mask_valid_o || trk_mac_tag_valid_o
       || trk_cache_req_valid_o || trk_mem_ar_valid_o || trk_mem_aw_valid_o || trk_mem_w_valid_o
-      || (share_hold != '0) || fault_valid_q || page_busy_q || trk_seq_ovf_valid_o;
+      || (share_hold != '0) || fault_valid_q || lost_held_q || page_busy_q || trk_seq_ovf_valid_o;
 
 endmodule

@@ -67,6 +67,8 @@ package bm_trk_pkg;
     logic r_ok;
     logic tag_done;
     logic tag_ok;
+    logic tag_retry;
+    logic tag_lost;
     logic result_done;
     logic match;
     logic pads_asked;

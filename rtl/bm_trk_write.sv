@@ -101,7 +101,10 @@ module bm_trk_write
     input  page_addr_t                             seq_trk_block_page_i,
     output logic                                   wr_page_busy_o,
     output logic                                   wr_decrypted_o,
-    output logic          [NUM_WRITE_TRACKERS-1:0] wr_discard_o
+    output logic          [NUM_WRITE_TRACKERS-1:0] wr_discard_o,
+    // a tag write that failed twice
+    output logic                                   wr_tag_lost_valid_o,
+    output logic          [      WRITE_SLOT_W-1:0] wr_tag_lost_slot_o
 );
 
   localparam int unsigned SLOTS = NUM_WRITE_TRACKERS;
@@ -180,6 +183,7 @@ module bm_trk_write
   logic [SLOTS-1:0] in_ovf;
   logic [SLOTS-1:0] in_old;
   logic [SLOTS-1:0] in_tag;
+  logic [SLOTS-1:0] tag_lost;
   beat_mask_t [SLOTS-1:0] pad_need;
 
   // Data path status
@@ -351,7 +355,8 @@ module bm_trk_write
         .resp_o(resp_q[s]),
         .zero_o(zero_q[s]),
         .done_o(done_q[s]),
-        .ctr_load_o(ctr_load)
+        .ctr_load_o(ctr_load),
+        .tag_lost_o(tag_lost[s])
     );
     always_ff @(posedge clk_i) begin
       if (ctr_load) begin
@@ -409,7 +414,7 @@ module bm_trk_write
     assign mask_want[s] = (state_q[s] == SLOT_OLD) && !flags_q[s].mask_sent && !held[s];
     assign cache_want[s] = ((state_q[s] == SLOT_OLD || state_q[s] == SLOT_ZERO
         || state_q[s] == SLOT_MAC) && !flags_q[s].tag_sent && !held[s])
-        || ((state_q[s] == SLOT_TAG) && !flags_q[s].sent);
+        || ((state_q[s] == SLOT_TAG) && !flags_q[s].sent && !flags_q[s].tag_lost);
     assign ar_want[s] = (state_q[s] == SLOT_OLD) && !flags_q[s].ar_sent && !held[s];
     assign job_want[s] = (state_q[s] == SLOT_CIPHER) && !flags_q[s].sent;
 
@@ -595,6 +600,10 @@ module bm_trk_write
       .trk_mem_w_o         (trk_mem_w_o),
       .mem_trk_w_ready_i   (mem_trk_w_ready_i)
   );
+
+  // Only the slot that the cache answers can lose its tag write in a cycle
+  assign wr_tag_lost_valid_o = |tag_lost;
+  assign wr_tag_lost_slot_o  = cache_wr_rsp_i.tag[SLOT_W-1:0];
 
   logic unused_write_signals;
   assign unused_write_signals = ^{

@@ -64,7 +64,8 @@ module bm_trk_write_slot
     output axi_resp_e                resp_o,
     output logic                     zero_o,
     output logic                     done_o,
-    output logic                     ctr_load_o
+    output logic                     ctr_load_o,
+    output logic                     tag_lost_o
 );
 
   localparam beat_mask_t ALL_BEATS = '1;
@@ -366,16 +367,21 @@ module bm_trk_write_slot
         end
       end
 
-      // The line may go downstream only once its new tag is in the MAC line. The counter has
-      // moved on by now, so a failed write is sent again instead of answering SLVERR. It fails
-      // only when the MAC line read before the increment has been evicted and its new fill
-      // gets an error response, and that fill is then tried again.
+      // The line may go downstream only once its new tag is in the MAC line. A tag write fails
+      // only when the MAC line read before the increment has been evicted and its new fill gets
+      // an error response. The counter has moved on by now, so we send the write once more
+      // instead of answering SLVERR. A second failure loses the line's integrity state, and the
+      // slot then waits for the fail state that its fault brings.
       SLOT_TAG: begin
         if (cache_take_i) flags_d.sent = 1'b1;
         if (TAG_WRITE_RSP ? cache_hit_i : cache_accept_hit_i) begin
           flags_d.sent = 1'b0;
           if (!(TAG_WRITE_RSP && cache_err_i)) begin
             state_d = SLOT_AW;
+          end else if (flags_q.tag_retry) begin
+            flags_d.tag_lost = 1'b1;
+          end else begin
+            flags_d.tag_retry = 1'b1;
           end
         end else if (fail_i) begin
           resp_d  = AXI_RESP_SLVERR;
@@ -466,6 +472,8 @@ module bm_trk_write_slot
   assign zero_o = zero_q;
   assign done_o = done_q;
   assign ctr_load_o = ctr_load;
+  assign tag_lost_o = TAG_WRITE_RSP && (state_q == SLOT_TAG) && cache_hit_i && cache_err_i
+      && flags_q.tag_retry;
 
   logic unused_slot;
   assign unused_slot = ^ctr_wr_rsp_i;
