@@ -82,6 +82,8 @@ module bm_trk_write_checker
   logic [S_ID_W-1:0] slot_id[SLOTS];
   logic [SLOTS-1:0] tag_write_sent;
   logic [SLOTS-1:0] tag_write_acked;
+  logic [SLOTS-1:0][1:0] tag_write_tries;
+  logic [SLOTS-1:0] tag_write_fire;
   logic [SLOTS-1:0] older_same_id;
   int unsigned b_slot;
 
@@ -126,8 +128,21 @@ module bm_trk_write_checker
     end
   end
 
-  // Tag writes answered per tracker since its allocation
+  // Tag writes sent and answered per tracker since its allocation
   for (genvar s = 0; s < SLOTS; s++) begin : g_tag
+    assign tag_write_fire[s] = cache_fire && wr_cache_req_o.op == META_OP_WRITE
+        && wr_cache_req_o.tag == META_TAG_W'(CHK_SLOT_WRITE_BASE + s);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tag_write_tries[s] <= '0;
+      end else if (wr_alloc_valid_i && wr_alloc_slot_i == WRITE_SLOT_W'(s)) begin
+        tag_write_tries[s] <= '0;
+      end else if (tag_write_fire[s] && tag_write_tries[s] != 2'd3) begin
+        tag_write_tries[s] <= tag_write_tries[s] + 2'd1;
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         tag_write_sent[s]  <= 1'b0;
@@ -136,8 +151,7 @@ module bm_trk_write_checker
         tag_write_sent[s]  <= 1'b0;
         tag_write_acked[s] <= 1'b0;
       end else begin
-        if (cache_fire && wr_cache_req_o.op == META_OP_WRITE
-            && wr_cache_req_o.tag == META_TAG_W'(CHK_SLOT_WRITE_BASE + s)) begin
+        if (tag_write_fire[s]) begin
           tag_write_sent[s] <= 1'b1;
         end
         if (cache_wr_rsp_valid_i && tag_write_sent[s]
@@ -220,6 +234,18 @@ module bm_trk_write_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       aw_fire && !trk_mem_aw_o.pass |-> tag_write_acked[trk_mem_aw_o.slot])
   else $error("protected AW before its tag write was answered");
+
+  // A tag write whose MAC-line fill fails is sent once more, and never a third time
+  a_tag_write_tries :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cache_fire && wr_cache_req_o.op == META_OP_WRITE
+      |-> tag_write_tries[WRITE_SLOT_W'(wr_cache_req_o.tag)] < 2'd2)
+  else $error("third tag write of one write");
+
+  c_tag_write_retry :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      cache_fire && wr_cache_req_o.op == META_OP_WRITE
+      && tag_write_tries[WRITE_SLOT_W'(wr_cache_req_o.tag)] == 2'd1);
 
   a_protected_aw_form :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
