@@ -219,6 +219,7 @@ module bm_req_tracker_full_props
       .trk_mem_ar_valid_o        (trk_mem_ar_valid),
       .trk_mem_ar_o              (trk_mem_ar),
       .mem_trk_ar_ready_i        (mem_trk_ar_ready_i),
+      .mem_trk_ar_shown_i        (1'b1),
       .mem_data_r_valid_i        (mem_data_r_valid_i),
       .mem_data_r_i              (mem_data_r_i),
       .trk_mem_pass_rready_o     (trk_mem_pass_rready),
