@@ -668,9 +668,10 @@ and the metadata state is invalidated, then traffic is accepted again, with
 region accesses answered SLVERR. No write-back starts in the fail state. An
 eviction write-back whose AW is still waiting in the memory port when the
 fail state begins is withdrawn. A write whose AW has been sent downstream
-completes, and so may a node write of an update walk that was already waiting
-in the memory port. At most 16 engine writes (eight eviction-buffer entries
-and eight node writes of update walks) therefore have an AW or W transfer on
+completes, and so may a node write of an update walk or a line write of page
+re-encryption that was already waiting in the memory port. At most 17 engine writes (eight eviction-buffer
+entries, eight node writes of update walks and one line write of page
+re-encryption) therefore have an AW or W transfer on
 the downstream port after the first fail cycle, and none once STATUS.CHANGING
 has cleared. From the first fail cycle no request in flight waits for a walk,
 a metadata fetch, a counter increment or an engine write. A downstream read
@@ -954,9 +955,11 @@ A protected write reads its MAC line through the metadata cache before it
 increments its counter, so an error on that fill answers the write with
 SLVERR and leaves the counter unchanged. If the MAC line has left the cache
 by the time the new tag is written, it is fetched again. An error on that
-fetch is retried once, and a second error records a fault of type 4 with the
-write's line address and ID and enters the fail state, because the counter
-has moved and the line's old contents can no longer be checked.
+fetch is retried once. A second error records its type 3 fault like any
+failed fetch, then a fault of type 4 with the write's line address, ID and
+WRITE set, and enters the fail state, because the counter has moved and the
+line's old contents can no longer be checked. The type 4 fault is captured
+only if the record is free by then, and otherwise sets LOST.
 
 After a protected write whose downstream write response is an error, a read
 of that line returns either that write's data or an error, until the line is
