@@ -2,7 +2,7 @@
 
 localparam int unsigned FAULT_WRITEBACK_ERROR = 4;
 localparam int unsigned FAULT_FAIL_INPUT = 9;
-localparam int unsigned FAIL_WRITE_LIMIT = 16;
+localparam int unsigned FAIL_WRITE_LIMIT = 17;
 
 // Fail watch of the current round
 longint fail_irq_seen;
