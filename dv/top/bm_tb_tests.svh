@@ -1913,6 +1913,7 @@ class bm_tb_tests;
   `include "bm_tb_tests_stream.svh"
   `include "bm_tb_tests_cover.svh"
   `include "bm_tb_tests_port.svh"
+  `include "bm_tb_tests_tag_refill.svh"
 
   task run(string name);
     int unsigned log2;
@@ -1959,6 +1960,7 @@ class bm_tb_tests;
       "fail_unsent_requests": fail_unsent_requests();
       "idle_wipe": idle_wipe();
       "idle_b_held": idle_b_held();
+      "tag_refill": tag_refill();
       "idle": idle();
       "aes_duty": aes_duty();
       "tree_depth": tree_depth();
