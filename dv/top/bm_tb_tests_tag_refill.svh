@@ -84,13 +84,7 @@ endtask
 // so that the fail meets requests in flight. With release_record set, the test reads the type 3
 // record between the two errors, so that the second one is captured.
 task tag_refill_round(int round, int unsigned errors, bit release_record, output bit reached);
-  string name = $sformatf(
-      "tag_refill round %0d, %0d error%s%s",
-      round,
-      errors,
-      errors == 1 ? "" : "s",
-      release_record ? ", record released between" : ""
-  );
+  string name = $sformatf("tag_refill round %0d, %0d error", round, errors);
   longint unsigned page = 40 + 64'(8 * round);
   line_t target = cfg.page_line(page, 17 + round % 4);
   line_t neighbour = target ^ 34'd1;
@@ -133,6 +127,8 @@ task tag_refill_round(int round, int unsigned errors, bit release_record, output
   int unsigned errors_before;
   int unsigned refetched;
   longint second_ready = -1;
+  if (errors > 1) name = {name, "s"};
+  if (release_record) name = {name, ", record released between"};
   both.push_back(target);
   both.push_back(neighbour);
   reached = 0;
