@@ -668,8 +668,10 @@ and the metadata state is invalidated, then traffic is accepted again, with
 region accesses answered SLVERR. No write-back starts in the fail state. An
 eviction write-back whose AW is still waiting in the memory port when the
 fail state begins is withdrawn. A write whose AW has been sent downstream
-completes, and so may a node write of an update walk or a line write of page
-re-encryption that was already waiting in the memory port. At most 17 engine writes (eight eviction-buffer
+completes, and so may a node write of an update walk that was already waiting
+in the memory port, or a line write of page re-encryption that the memory
+port took in or before the first fail cycle, which can be offered on
+``m_axi`` in the cycle after it. At most 17 engine writes (eight eviction-buffer
 entries, eight node writes of update walks and one line write of page
 re-encryption) therefore have an AW or W transfer on
 the downstream port after the first fail cycle, and none once STATUS.CHANGING
