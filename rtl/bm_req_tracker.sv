@@ -94,6 +94,7 @@ module bm_req_tracker
     output logic                           trk_mem_ar_valid_o,
     output dn_ar_t                         trk_mem_ar_o,
     input  logic                           mem_trk_ar_ready_i,
+    input  logic                           mem_trk_ar_shown_i,
     input  logic                           mem_data_r_valid_i,
     input  dn_r_t                          mem_data_r_i,
     output logic                           trk_mem_pass_rready_o,
@@ -211,6 +212,8 @@ module bm_req_tracker
   logic wr_decrypted;
   logic [MAX_READ_TRACKERS-1:0] rd_discard;
   logic [NUM_WRITE_TRACKERS-1:0] wr_discard;
+  logic wr_tag_lost_valid;
+  logic [WRITE_SLOT_W-1:0] wr_tag_lost_slot;
 
   bm_trk_intake #(
       .NUM_READ_TRACKERS(NUM_READ_TRACKERS)
@@ -354,6 +357,9 @@ module bm_req_tracker
       .rd_mem_ar_offer_o(rd_ar_offer),
       .rd_mem_ar_o(rd_ar),
       .mem_rd_ar_ready_i(ar_out_free),
+      .trk_mem_ar_valid_i(trk_mem_ar_valid_o),
+      .trk_mem_ar_slot_i(trk_mem_ar_o.slot),
+      .mem_trk_ar_shown_i(mem_trk_ar_shown_i),
       .mem_data_r_valid_i(mem_data_r_valid_i),
       .mem_data_r_i(mem_data_r_i),
       .trk_mem_pass_rready_o(trk_mem_pass_rready_o),
@@ -428,6 +434,9 @@ module bm_req_tracker
       .wr_mem_ar_valid_o(wr_ar_valid),
       .wr_mem_ar_o(wr_ar),
       .mem_wr_ar_ready_i(ar_out_free && !rd_ar_offer),
+      .trk_mem_ar_valid_i(trk_mem_ar_valid_o),
+      .trk_mem_ar_slot_i(trk_mem_ar_o.slot),
+      .mem_trk_ar_shown_i(mem_trk_ar_shown_i),
       .mem_data_r_valid_i(mem_data_r_valid_i),
       .mem_data_r_i(mem_data_r_i),
       .trk_mem_aw_valid_o(trk_mem_aw_valid_o),
@@ -445,7 +454,9 @@ module bm_req_tracker
       .seq_trk_block_page_i(seq_trk_block_page_i),
       .wr_page_busy_o(wr_page_busy),
       .wr_decrypted_o(wr_decrypted),
-      .wr_discard_o(wr_discard)
+      .wr_discard_o(wr_discard),
+      .wr_tag_lost_valid_o(wr_tag_lost_valid),
+      .wr_tag_lost_slot_o(wr_tag_lost_slot)
   );
 
   // Users of the blocked page
@@ -592,15 +603,19 @@ module bm_req_tracker
 
   // Fault events. The upstream ID of every slot and the class of every write are kept from
   // allocation, and the line address comes from the side that owns the slot. A tag mismatch wins
-  // over a data error in the same cycle, and the other event is dropped, which control would
-  // count as lost anyway. Data and checks that a held request drops on a blocked page are no
-  // faults, because the page may be rewritten under them.
+  // over a lost tag write, which wins over a data error, in the same cycle. A data error that
+  // loses is dropped, which control would count as lost anyway. Data and checks that a held
+  // request drops on a blocked page are no faults, because the page may be rewritten under them.
 
   logic [NUM_CHK_SLOTS-1:0][S_ID_W-1:0] slot_id_q;
   logic [NUM_WRITE_TRACKERS-1:0] write_protected_q;
   logic tag_fault;
   logic read_fault;
   logic write_fault;
+  logic lost_fault;
+  logic lost_held_q;
+  logic [WRITE_SLOT_W-1:0] lost_slot_q;
+  logic [WRITE_SLOT_W-1:0] lost_slot;
   logic [NUM_CHK_SLOTS-1:0] slot_discard;
   logic fault_now;
   chk_slot_t fault_slot;
@@ -633,16 +648,58 @@ module bm_req_tracker
   assign tag_fault = mac_trk_result_valid_i && !mac_trk_result_match_i
       && mac_trk_result_slot_i < chk_slot_t'(CHK_SLOT_REENC_BASE)
       && !slot_discard[mac_trk_result_slot_i];
+
+  // Every R beat has its own response, so an error on any beat of a protected burst is kept until
+  // the last beat, which records one fault for the read. Data bursts never interleave on m_axi.
+  logic data_beat_err;
+  logic data_burst_err_q;
+
+  assign data_beat_err = mem_data_r_valid_i && !mem_data_r_i.pass
+      && mem_data_r_i.resp != AXI_RESP_OKAY;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_burst_err_q <= 1'b0;
+    end else if (mem_data_r_valid_i && (data_beat_err || data_burst_err_q)) begin
+      data_burst_err_q <= !mem_data_r_i.last;
+    end
+  end
+
   assign read_fault = mem_data_r_valid_i && mem_data_r_i.last && !mem_data_r_i.pass
-      && mem_data_r_i.resp != AXI_RESP_OKAY && !slot_discard[mem_data_r_i.slot];
+      && (data_beat_err || data_burst_err_q) && !slot_discard[mem_data_r_i.slot];
   assign write_fault = mem_trk_b_valid_i && mem_trk_b_i.resp != AXI_RESP_OKAY
       && write_protected_q[mem_trk_b_i.slot];
-  assign fault_now = tag_fault || read_fault || write_fault;
+
+  // A lost tag write that meets a tag mismatch is held until it goes out rather than dropped,
+  // because only its fault takes the block into the fail state that answers the write. One slot
+  // at most loses its tag write per cycle, and a second one that meets a held one is dropped,
+  // since the held fault brings the fail state anyway.
+  assign lost_fault = wr_tag_lost_valid || lost_held_q;
+  assign lost_slot = lost_held_q ? lost_slot_q : wr_tag_lost_slot;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_held_q <= 1'b0;
+    end else if (lost_fault) begin
+      lost_held_q <= tag_fault;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (tag_fault && wr_tag_lost_valid && !lost_held_q) begin
+      lost_slot_q <= wr_tag_lost_slot;
+    end
+  end
+
+  assign fault_now = tag_fault || lost_fault || read_fault || write_fault;
 
   always_comb begin
     if (tag_fault) begin
       fault_slot = mac_trk_result_slot_i;
       fault_type = FAULT_DATA_TAG;
+    end else if (lost_fault) begin
+      fault_slot = write_chk_slot(lost_slot);
+      fault_type = FAULT_META_WRITE;
     end else if (read_fault) begin
       fault_slot = mem_data_r_i.slot;
       fault_type = FAULT_DATA_RESP;
@@ -683,8 +740,10 @@ module bm_req_tracker
   assign own_result = mac_trk_result_valid_i
       && (mac_trk_result_slot_i < chk_slot_t'(CHK_SLOT_REENC_BASE));
 
-  // A write tracker stays busy until its B has left
-  assign trk_ctrl_idle_o = rd_idle && (&wr_free) && !wr_alloc_valid;
+  // A request is outstanding until its B or its last R beat has been taken upstream, and a write
+  // tracker frees as its B enters the output register. The wipe writes every buffer.
+  assign trk_ctrl_idle_o = rd_idle && (&wr_free) && !wr_alloc_valid && !s_axi_bvalid_o
+      && !wipe_active_q;
 
   // The B of a freed write tracker and the requests that a fail left behind still wait in their
   // output registers, so every valid output keeps the clock running until it is taken. A ciphertext
@@ -698,6 +757,6 @@ module bm_req_tracker
       || mem_data_r_valid_i || mem_trk_b_valid_i || trk_ctr_valid_o || trk_pad_valid_o
       || trk_mac_open_valid_o || trk_mac_mask_valid_o || trk_mac_tag_valid_o
       || trk_cache_req_valid_o || trk_mem_ar_valid_o || trk_mem_aw_valid_o || trk_mem_w_valid_o
-      || (share_hold != '0) || fault_valid_q || page_busy_q || trk_seq_ovf_valid_o;
+      || (share_hold != '0) || fault_valid_q || lost_held_q || page_busy_q || trk_seq_ovf_valid_o;
 
 endmodule

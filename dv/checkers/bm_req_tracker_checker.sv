@@ -58,6 +58,7 @@ module bm_req_tracker_checker
     input logic                                trk_mem_ar_valid_o,
     input dn_ar_t                              trk_mem_ar_o,
     input logic                                mem_trk_ar_ready_i,
+    input logic                                mem_trk_ar_shown_i,
     input dn_r_t                               mem_data_r_i,
     input logic                                trk_mem_aw_valid_o,
     input dn_aw_t                              trk_mem_aw_o,
@@ -84,6 +85,7 @@ module bm_req_tracker_checker
     input logic                                tag_fault,
     input logic                                read_fault,
     input logic                                write_fault,
+    input logic       [     NUM_CHK_SLOTS-1:0] slot_discard,
     input logic                                clock_enable,
     // re-encryption sequencer
     input logic                                ctr_trk_rsp_err,
@@ -286,9 +288,25 @@ module bm_req_tracker_checker
   // No data read of a protected line while an older write to it is pending
   logic ar_read_fire;
   logic [READ_SLOT_W-1:0] ar_read_slot;
-  assign ar_read_fire = trk_mem_ar_valid_o && mem_trk_ar_ready_i && !trk_mem_ar_o.pass
+  assign ar_read_fire = trk_mem_ar_valid_o && mem_trk_ar_ready_i && mem_trk_ar_shown_i
+      && !trk_mem_ar_o.pass
       && (trk_mem_ar_o.slot < CHK_SLOT_W'(CHK_SLOT_WRITE_BASE));
   assign ar_read_slot = READ_SLOT_W'(trk_mem_ar_o.slot);
+
+  // From the cycle after the first fail cycle, m_axi AR shows no protected read of the tracker
+  // that it did not already show, and it keeps showing that one until its handshake
+  logic ar_shown_protected;
+  assign ar_shown_protected = trk_mem_ar_valid_o && mem_trk_ar_shown_i && !trk_mem_ar_o.pass;
+
+  fail_no_new_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_i.fail && $past(
+      cfg_i.fail
+  ) && ar_shown_protected |-> $past(
+      ar_shown_protected && !mem_trk_ar_ready_i
+  ) && $stable(
+      trk_mem_ar_o
+  ))
+  else $error("protected read newly offered on m_axi in the fail state");
 
   read_ar_after_older_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -462,7 +480,8 @@ module bm_req_tracker_checker
 
   line_write_read_after_older :
   assert property (@(posedge clk_i) disable iff (!rst_ni || cfg_i.fail)
-      trk_mem_ar_valid_o && mem_trk_ar_ready_i && ar_from_write |-> !line_write_waits[ar_write_slot])
+      trk_mem_ar_valid_o && mem_trk_ar_ready_i && mem_trk_ar_shown_i && ar_from_write
+      |-> !line_write_waits[ar_write_slot])
   else
     $error(
         "write slot %0d reads its old line before the older requests of its line", ar_write_slot
@@ -785,9 +804,8 @@ module bm_req_tracker_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fault_valid_q || tag_fault || read_fault || write_fault |-> clock_enable);
 
-  // A write tracker is free once its B sits in the output register, so a B that waits for
-  // BREADY keeps the unit busy although control already sees it idle. A new accept opens the
-  // gate for one cycle to load the ready flops, and a wipe request opens it to start the wipe.
+  // A new accept opens the gate for one cycle to load the ready flops, and a wipe request opens it
+  // to start the wipe.
   assign quiet = !s_axi_arvalid_i && !s_axi_awvalid_i && !s_axi_wvalid_i && !ctr_trk_valid_i
       && !pad_trk_valid_i && !mac_trk_result_valid_i && !mac_trk_gen_valid_i
       && !cache_trk_rsp_valid_i && !mem_data_r_valid_i && !mem_trk_b_valid_i && trk_ctrl_idle_o
@@ -808,6 +826,57 @@ module bm_req_tracker_checker
 
   gate_closes :
   cover property (@(posedge clk_i) disable iff (!rst_ni) $fell(clock_enable));
+
+  // Idle flag. Every accepted request has had its last R beat or its B taken upstream, and no
+  // wipe runs.
+  logic [7:0] outstanding_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + 8'(ar_fire) + 8'(aw_fire) - 8'(r_fire && s_axi_rlast_o)
+          - 8'(b_fire);
+    end
+  end
+
+  idle_means_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trk_ctrl_idle_o |-> outstanding_q == '0 && !s_axi_rvalid_o && !s_axi_bvalid_o
+      && !trk_ctrl_wiping_o)
+  else $error("tracker idle with %0d requests unanswered", outstanding_q);
+
+  idle_with_b_waiting :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axi_bvalid_o && !s_axi_bready_i && wr_free == '1);
+
+  // Downstream data-read errors. Whichever beat of a protected burst carries the error, the burst
+  // records one fault at its last beat unless the tracker drops its data.
+  logic [NUM_CHK_SLOTS-1:0] burst_err_q;
+  logic burst_err;
+
+  assign burst_err = burst_err_q[mem_data_r_i.slot] || mem_data_r_i.resp != AXI_RESP_OKAY;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_err_q <= '0;
+    end else if (mem_data_r_valid_i && !mem_data_r_i.pass) begin
+      burst_err_q[mem_data_r_i.slot] <= burst_err && !mem_data_r_i.last;
+    end
+  end
+
+  read_fault_any_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_data_r_valid_i && mem_data_r_i.last && !mem_data_r_i.pass && burst_err
+      && !slot_discard[mem_data_r_i.slot] |-> read_fault);
+
+  read_fault_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_fault |-> mem_data_r_valid_i && mem_data_r_i.last && !mem_data_r_i.pass && burst_err);
+
+  read_fault_early_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      read_fault && burst_err_q[mem_data_r_i.slot]);
 
   logic unused_checker;
   assign unused_checker = ^{

@@ -11,6 +11,7 @@ class bm_tb_mem_read;
   bit [2:0] prot;
   bit [3:0] qos;
   bit [1:0] resp;
+  int error_beat = -1;
   longint offer;
   longint accepted;
   longint ready_at;
@@ -51,6 +52,9 @@ class bm_tb_memory;
   bit [1:0] read_inject[line_t];
   bit [1:0] write_inject[line_t];
 
+  // A read error injected with a beat here falls on that beat alone, and the others are OKAY
+  int unsigned read_inject_beat[line_t];
+
   // Latency from AR handshake to the first R beat and from the last W beat to B is drawn
   // uniformly from latency_min..latency_max, 110 cycles on average by default.
   int unsigned latency_min = 80;
@@ -61,6 +65,10 @@ class bm_tb_memory;
   int unsigned line_read_extra[line_t];
   int unsigned ready_percent = 100;
   int unsigned valid_percent = 100;
+
+  // With any_order set, the next burst is drawn from every ready read whose ID has nothing older
+  // pending, instead of the oldest of them
+  bit any_order;
 
   // AWREADY stays low while an engine write is offered, so that write-backs queue inside the block
   bit hold_engine_aw;
@@ -326,6 +334,10 @@ class bm_tb_memory;
     if (read_inject.exists(line_of(r.addr))) begin
       r.resp = read_inject[line_of(r.addr)];
       read_inject.delete(line_of(r.addr));
+      if (read_inject_beat.exists(line_of(r.addr))) begin
+        r.error_beat = int'(read_inject_beat[line_of(r.addr)]);
+        read_inject_beat.delete(line_of(r.addr));
+      end
     end
     if (r.id[7]) begin
       if (eng_rd_busy.exists(r.id))
@@ -499,15 +511,20 @@ class bm_tb_memory;
     end
   endfunction
 
-  // Oldest ready entry whose ID has nothing older pending
+  // Oldest ready entry whose ID has nothing older pending, or any such entry with any_order
   function int pick_read();
     bit seen[bit [7:0]];
+    int ready[$];
     foreach (reads[i]) begin
       bit held = reads[i].id[7] && hold_r_line.exists(line_of(reads[i].addr));
-      if (!seen.exists(reads[i].id) && reads[i].ready_at <= cycle && !held) return i;
+      if (!seen.exists(reads[i].id) && reads[i].ready_at <= cycle && !held) begin
+        if (!any_order) return i;
+        ready.push_back(i);
+      end
       seen[reads[i].id] = 1;
     end
-    return -1;
+    if (ready.size() == 0) return -1;
+    return ready[$urandom_range(ready.size()-1)];
   endfunction
 
   function int pick_write();
@@ -607,6 +624,7 @@ class bm_tb_memory;
         vif.rid = r_cur.id;
         vif.rdata = r_cur.beats[r_cur.beat];
         vif.rresp = r_cur.resp;
+        if (r_cur.error_beat >= 0 && r_cur.beat != r_cur.error_beat) vif.rresp = RESP_OKAY;
         vif.rlast = r_cur.beat == int'(r_cur.len);
       end
     end
