@@ -108,7 +108,8 @@ set handoff_ports(900) {
   trk_mem_pass_rready_i trk_mem_pass_rready_o
 }
 set handoff_ports(950) {
-  eng_ctrl_idle_i eng_ctrl_idle_o trk_mac_open_valid_i trk_mac_open_valid_o
+  eng_ctrl_idle_i eng_ctrl_idle_o trk_mac_open_valid_i trk_mac_open_valid_o trk_mem_aw_i
+  trk_mem_aw_o
 }
 set handoff_ports(1000) {
   cache_cli_rsp_o cache_cli_rsp_valid_o cache_ctr_rsp_i cache_ctr_rsp_valid_i cache_mem_ar_valid_o
@@ -173,8 +174,7 @@ set handoff_ports(1500) {
   ctrl_pad_key_o ctrl_trk_accept_i ctrl_trk_accept_o mac_ctrl_key_ready_i mac_ctrl_key_ready_o
   pad_ctrl_key_ready_i pad_ctrl_key_ready_o pad_req_ready_i pad_req_ready_o
   tree_cache_slot_release_i tree_cache_slot_release_o tree_cache_update_done_i
-  tree_cache_update_done_o trk_mem_aw_i trk_mem_aw_o trk_mem_w_i trk_mem_w_o trk_seq_ovf_page_i
-  trk_seq_ovf_page_o
+  tree_cache_update_done_o trk_mem_w_i trk_mem_w_o trk_seq_ovf_page_i trk_seq_ovf_page_o
 }
 set handoff_ports(1550) {
   cache_tree_line_data_i cache_tree_line_data_o mac_seq_mask_ready_i mac_seq_mask_ready_o
