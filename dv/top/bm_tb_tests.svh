@@ -1905,6 +1905,7 @@ class bm_tb_tests;
 
   `include "bm_tb_tests_reenc.svh"
   `include "bm_tb_tests_fail.svh"
+  `include "bm_tb_tests_fail_walk.svh"
   `include "bm_tb_tests_tree.svh"
   `include "bm_tb_tests_tree_wb.svh"
   `include "bm_tb_tests_tree_progress.svh"
@@ -2023,6 +2024,7 @@ class bm_tb_tests;
       "mode_change_traffic": mode_change_traffic();
       "fail_reenc_aw": fail_reenc_aw();
       "random_hot": random_hot();
+      "fail_walk_wait": fail_walk_wait();
       default: env.check(0, "test name", $sformatf("unknown test %s", name));
     endcase
     env.wait_idle();
