@@ -98,7 +98,8 @@ task fail_walk_wait();
     watch_fail(200_000);
     while (sending) env.wait_cycles(1);
     env.wait_idle();
-    env.check(in_flight > 0, {name, ", requests in flight at fail_i"}, "none in flight");
+    env.check(in_flight > 0, {name, ", requests in flight at fail_i"}, $sformatf(
+              "%0d requests in flight", in_flight));
     env.check(fail_irq_seen >= 0, {name, ", fail interrupt"}, $sformatf(
               "fail_i at %0d, interrupt at %0d", raise_cycle, fail_irq_seen));
     if (fail_irq_seen < 0) return;
