@@ -113,13 +113,20 @@ percentile of the reads with a metadata fetch by a quarter to a third, but the
 seed).
 
 A write collects its W beats and strobes in the write buffer. A full write
-increments its counter once its dependencies clear. A partial write first
+first reads its MAC line through the cache once its dependencies clear, and
+increments its counter only after that read has answered, so an error on the
+MAC-line fill ends the write with SLVERR while its counter is unchanged. A
+partial write does the same read while its data arrives, or reads the stored
+tag of its old line, which serves the same purpose. A partial write first
 looks up the old counter, reads the old line into its own buffers (never
 through a read tracker, so reads cannot starve it), checks it, decrypts only
 the beats it keeps, merges, and then increments. The four new pads give the
 ciphertext, which is hashed on the MAC engine's generation port. The new tag
 is written into the MAC line in the cache, and only then do AW and W go
-downstream. The upstream B carries the downstream response. The write takes
+downstream. The MAC line can have left the cache since the write read it. The
+tag write then fetches it again, and because the counter has already moved,
+a failing fetch is tried once more and a second failure raises a type 4
+fault, which takes the block into the fail state that answers the write. The upstream B carries the downstream response. The write takes
 its increment as done only when the counter manager answers it, so a cache
 error on the counter block ends the write with SLVERR before any pad is made
 under the new counter.
@@ -149,10 +156,15 @@ own, and a path from the control port through the request arbitration to the
 AR address missed the clock by some 200 ps. With the copy, no path runs from
 one port of the unit to another, and no false or multicycle path is needed on
 the configuration. The fail bit is the exception. It must stop new work in its
-first cycle, so it comes straight from control and only withholds valids. The
-arbitration of waiting data reads and the classification of new requests use
-a copy one cycle late, so a request that leaves in the first fail cycle is
-answered like any other request in flight at the fail. Pad and mask requests
+first cycle, so it comes straight from control and only withholds valids.
+The classification of new requests uses a copy one cycle late, so a request
+accepted in the first fail cycle is answered like any other request in flight
+at the fail. A data read or write counts as sent only once the memory port
+shows it on ``m_axi``. At the fail, a protected read or write that still waits
+in a pick register of the tracker or in the memory port is withdrawn and
+answered without a memory access. Nothing is withdrawn in a cycle in which
+its taker takes it, and a read or write already shown stays until its
+handshake, as AXI requires. Pad and mask requests
 that already wait in an output register when the fail state starts are
 withdrawn a cycle later, because the pad and MAC engines take nothing more
 until new keys are loaded, and a request left waiting would keep the unit's
