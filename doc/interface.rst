@@ -648,9 +648,9 @@ Wiping. Whenever the keys are zeroized (leaving protected mode, and the fail
 state), the request tracker's buffers, which hold plaintext, ciphertext and
 pads, are overwritten with zeros once the requests in flight have their
 responses. The stored tags of writes hold neither and are not wiped.
-STATUS.WIPING reads 1 while the wipe runs (under 200 cycles from the later of
-the last upstream response and the last response to the block's own
-downstream transactions), and STATUS.CHANGING does not clear before it has
+STATUS.WIPING reads 1 while the wipe runs (under 200 cycles from the latest of
+the last upstream response, the last response to the block's own downstream
+transactions and the end of a wipe that was already running), and STATUS.CHANGING does not clear before it has
 finished. A reset does not wipe the buffers, and nothing in them can be read
 through a port.
 
@@ -683,10 +683,9 @@ downstream read or write is offered in or before the first fail cycle is
 answered once that transaction has its response. From the next cycle on, no
 AR or AW of a region request that was in flight at the fail is newly
 offered, and every such request is answered without a memory access.
-Pass-through requests go downstream as usual. So a write in flight
-gets its B at most 64 cycles after the latest of the first fail cycle, the
-response to its own downstream read or write, and the B of the write before
-it with the same ID, counting only cycles in which BREADY is high. In the
+Pass-through requests go downstream as usual. So a write in flight gets its B at most 64 cycles after the latest of the first
+fail cycle, the transfer of its last W beat, the response to its own
+downstream read or write, and the B of the write before it with the same ID, counting only cycles in which BREADY is high. In the
 fail state writes to CTRL and to the configuration registers answer PSLVERR,
 EVENTS and IRQ_ENABLE stay writable, and key offers are never acknowledged.
 If ``fail_i`` is still high after a reset, the fail state is entered again.
@@ -817,7 +816,11 @@ Same line, protected
   serve it from the write's buffer once the write holds its complete merged
   line, or let it wait for the write's downstream response and then read
   memory. The two differ only in timing. If the write's downstream response
-  is an error, the read returns either the write's data or an error.
+  is an error, the read returns either the write's data or an error. If the
+  write ends with an error before its downstream write (a failed MAC-line or
+  counter-block fetch, or a failed merge), the read returns the line's older
+  contents, so a read is served from a write's buffer only once that write's
+  increment has been answered without error.
 
   A write behind a pending read or write to its line waits until the older
   request has its downstream response, and, for an older read, until that
