@@ -1949,6 +1949,7 @@ class bm_tb_tests;
       "latency": latency();
       "throughput": throughput();
       "throughput_cold": throughput_cold();
+      "throughput_cold_spread": throughput_cold_spread();
       "wipe_buffers": wipe_buffers();
       "wipe_buffers_fail": wipe_buffers_fail();
       "fail_partial_writes": fail_partial_writes();

@@ -160,11 +160,26 @@ function void stream_node_levels(int unsigned stream_lines, output string text,
   end
 endfunction
 
+function void stream_spread(ref line_t lines[$], input int first_page, input int pages);
+  lines.delete();
+  for (int p = 0; p < pages; p++)
+  for (int j = 0; j < 8; j++) lines.push_back(cfg.page_line(64'(first_page + p), 8 * j));
+endfunction
+
+// The clean start: the stream is pushed out of the cache by writes to two other quarters of the
+// region and reads of the first of them, which leave the cache full of clean metadata of other
+// pages, so the measured reads start with nothing of theirs on chip and cause few write-backs.
+task throughput_cold_spread();
+  throughput_cold(1'b1);
+endtask
+
 // The stream is written first. Reads and writes of other pages then leave the cache full of their
 // metadata, dirty lines included, so the measured reads start with nothing of theirs on chip and
 // push dirty lines out as they run. The memory returns ready reads of different IDs in any order.
-task throughput_cold();
+task throughput_cold(bit clean_start = 1'b0);
   line_t lines[$];
+  line_t first_spread[$];
+  line_t second_spread[$];
   int unsigned stream_lines = 8192;
   int unsigned stream_pages = stream_lines / 64;
   int unsigned level1_nodes = 0;
@@ -184,28 +199,37 @@ task throughput_cold();
   for (int i = 0; i < int'(stream_lines); i++) lines.push_back(cfg.region_line(i));
   write_all(lines, 32);
 
-  // 768 requests to 384 pages of another quarter of the region. The replacement policy is the
-  // design's own, so a line of the stream can stay behind, and we then repeat on another
-  // quarter, at most twice.
-  for (int round = 0; round < 3 && (round == 0 || owned > 0); round++) begin
-    stream_other_traffic(int'(cfg.pages() / 4 * quarters[round]), 384);
+  if (clean_start) begin
+    stream_spread(first_spread, int'(cfg.pages() / 2), 256);
+    stream_spread(second_spread, int'(cfg.pages() * 3 / 4), 256);
+    write_all(first_spread, 32);
+    write_all(second_spread, 32);
+    read_all(first_spread, 32);
     env.wait_engine_quiet();
-    stream_cache_census(stream_lines, ways, valid, dirty, owned, first_owned);
-    $display(
-        "cold sequential reads: %0d requests to other pages, %0d of the stream's lines on chip",
-        768 * (round + 1), owned);
+  end else begin
+    // 768 requests to 384 pages of another quarter of the region. The replacement policy is the
+    // design's own, so a line of the stream can stay behind, and we then repeat on another
+    // quarter, at most twice.
+    for (int round = 0; round < 3 && (round == 0 || owned > 0); round++) begin
+      stream_other_traffic(int'(cfg.pages() / 4 * quarters[round]), 384);
+      env.wait_engine_quiet();
+      stream_cache_census(stream_lines, ways, valid, dirty, owned, first_owned);
+      $display(
+          "cold sequential reads: %0d requests to other pages, %0d of the stream's lines on chip",
+          768 * (round + 1), owned);
+    end
+    first_level = cfg.level_of(first_owned, node);
+    env.check(ways > 0 && valid == ways && dirty > 0 && owned == 0, "cache before the stream",
+              $sformatf(
+              "%0d of %0d ways valid, %0d dirty, %0d holding the stream's metadata (first %h, level %0d)",
+              valid,
+              ways,
+              dirty,
+              owned,
+              first_owned,
+              first_level
+              ));
   end
-  first_level = cfg.level_of(first_owned, node);
-  env.check(ways > 0 && valid == ways && dirty > 0 && owned == 0, "cache before the stream",
-            $sformatf(
-            "%0d of %0d ways valid, %0d dirty, %0d holding the stream's metadata (first %h, level %0d)",
-            valid,
-            ways,
-            dirty,
-            owned,
-            first_owned,
-            first_level
-            ));
 
   // Measured stream
   default_latency();
