@@ -387,10 +387,10 @@ walk's read and its patch loses nothing.
        write traffic that way usually holds a dirty MAC line, so verified
        nodes were dropped although the set had a clean way.
      - low
-     - Not changed. Letting an insert take any clean way pushed hot counter
-       blocks out and doubled the update walks of ``r12``, so an insert takes
-       a free way, or else the pseudo-LRU way only if it is clean. The
-       specification now states exactly this rule.
+     - Letting an insert take any clean way pushed hot counter blocks out
+       and doubled the update walks of ``r12``. An insert takes a free way,
+       or else the first clean one of the pseudo-LRU way, its neighbour and
+       the older way of the other half, never the newest (see F7).
      - metadata cache testbench, ``tree_cached_walk``, ``meta_back_to_back_miss``
    * - N3
      - The specification said that a changed memory copy of an on-chip node
@@ -783,3 +783,80 @@ not hold.
      - low
      - O starting is a retry event (Q2).
      - ``random_region`` figure
+
+Review of the fail-time and write-path rules
+--------------------------------------------
+
+Four rules changed together: a write reads its MAC line before it
+increments its counter and retries its tag write once, a request counts as
+sent once it is offered on ``m_axi`` and everything not sent is withdrawn at
+the fail, STATUS.IDLE counts responses waiting for their ready and the wipe,
+and a verify walk's node insert may take any of three clean ways. A reviewer
+who had only the requirements and the documents worked cases through them.
+F1, F3 and F6 changed the specification. F5 does not hold, because the
+sequencer sends one line write at a time and its next AW follows the last W
+beat of the one before. The others are open and stand in the README's known
+issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A read waits behind a full write whose MAC-line fill fails. The write
+       gets SLVERR with its counter unchanged and the read then reads
+       memory, while the ordering rules said a read behind a pending write
+       returns that write's data.
+     - medium
+     - A read behind a write that ends with an error before its downstream
+       write returns the older contents, and a read is served from a write's
+       buffer only once the write's increment has been answered.
+     - ``mac_fill_error``, the scoreboard's version rules
+   * - F2
+     - A write's second MAC-line error raises its type 3 fault before the
+       type 4 fault, so the record holds the type 3 fault of the MAC line and
+       the type 4 fault only sets LOST.
+     - low
+     - None. The specification states the order. The fail state and LOST
+       show that the fatal fault was raised.
+     - ``tag_refill``
+   * - F3
+     - A write accepted just before the fail sends its W beats 200 cycles
+       later. Its B cannot come before its last W beat, which the B bound of
+       the fail state left out.
+     - medium
+     - The bound also counts from the transfer of the last W beat.
+     - specification only
+   * - F4
+     - A read that passed its check before the fail but waits behind an
+       older read with the same ID is neither clearly "queued for the R
+       channel" nor clearly not, so its answer in the fail state is open.
+     - low
+     - Open. The scoreboard requires an error for a read whose first beat
+       comes more than two cycles after the fail interrupt.
+     - none yet
+   * - F5
+     - Four re-encryption slots could each have a line write with transfers
+       after the first fail cycle, beyond the limit of 17 engine writes.
+     - low
+     - None. The sequencer has one write in progress at a time.
+     - ``fail_reenc_aw``, ``fail_during_reenc``
+   * - F6
+     - A fail during the wipe of a leave of protected mode starts a second
+       wipe after the first, so WIPING stays set past 200 cycles from the
+       last response.
+     - low
+     - The bound also counts from the end of a wipe already running.
+     - none yet
+   * - F7
+     - Review row N2 still said an insert takes only the pseudo-LRU way,
+       and ``r12`` was not measured again under the wider insert rule.
+     - low
+     - The insert rule is the one stated in "Tree nodes on chip", rule 5.
+       ``r12`` stays a listed known failure at a p99 of 7 cycles.
+     - ``tree_cached_walk``, ``throughput_cold``, ``r12``
