@@ -140,6 +140,7 @@ module bm_ctrl_mode
   logic fail_event;
   logic fail_start;
   logic fail_flush;
+  logic flush_q;
   logic fail_q;
 
   key_state_e key_state_q;
@@ -371,10 +372,23 @@ module bm_ctrl_mode
   assign leave_flush = mode_state_q == MODE_LEAVE_DRAIN && trk_ctrl_idle_i && eng_ctrl_idle_i;
   assign fail_flush  = mode_state_q == MODE_FAIL_DRAIN && trk_ctrl_idle_i && eng_ctrl_idle_i;
 
+  // The idle inputs pass through other units late in the cycle, so the flush, the wipe and the
+  // zeroize of a leave go out from a register in the first cycle of the wipe state. A fail
+  // zeroizes from its settle state instead, in the first fail cycle, and a leave flush that
+  // meets the fail event is dropped, since the fail drain flushes again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else if (leave_flush || fail_flush || flush_q) begin
+      flush_q <= (leave_flush || fail_flush) && !fail_start;
+    end
+  end
+
   // The tracker wipes its buffers after every flush. Its busy flag is set from the cycle after
-  // the flush, which is the first wipe cycle, so a wipe state can sample it at once.
-  assign leave_done  = mode_state_q == MODE_LEAVE_WIPE && !trk_ctrl_wiping_i;
-  assign wipe_done   = mode_state_q inside {MODE_LEAVE_WIPE, MODE_FAIL_WIPE} && !trk_ctrl_wiping_i;
+  // the flush, so a wipe state samples it once the flush is out.
+  assign leave_done = mode_state_q == MODE_LEAVE_WIPE && !flush_q && !trk_ctrl_wiping_i;
+  assign wipe_done = mode_state_q inside {MODE_LEAVE_WIPE, MODE_FAIL_WIPE} && !flush_q
+      && !trk_ctrl_wiping_i;
 
   always_comb begin
     mode_state_next = mode_state_q;
@@ -436,9 +450,10 @@ module bm_ctrl_mode
   assign key_ack_o = key_ack_q;
 
   assign ctrl_trk_accept_o = active_i && !mode_changing;
-  assign ctrl_flush_o = leave_flush || fail_flush;
-  assign ctrl_trk_wipe_o = leave_flush || fail_flush;
-  assign ctrl_zeroize_o = leave_flush || mode_state_q == MODE_FAIL_SETTLE;
+  assign ctrl_flush_o = flush_q;
+  assign ctrl_trk_wipe_o = flush_q;
+  assign ctrl_zeroize_o = (flush_q && mode_state_q == MODE_LEAVE_WIPE)
+      || mode_state_q == MODE_FAIL_SETTLE;
 
   assign ctrl_pad_key_load_o = key_state_q == KEY_LOAD;
   assign ctrl_mac_key_load_o = key_state_q == KEY_LOAD;

@@ -249,7 +249,9 @@ module bm_ctrl_checker
   assert property (ctrl_zeroize_o |=> ctrl_pad_key_o == '0 && ctrl_mac_key_o == '0 && !keys_ready);
 
   a_flush_only_when_idle :
-  assert property (ctrl_flush_o |-> trk_ctrl_idle_i && eng_ctrl_idle_i && !ctrl_trk_accept_o);
+  assert property (ctrl_flush_o |-> $past(
+      trk_ctrl_idle_i && eng_ctrl_idle_i
+  ) && !ctrl_trk_accept_o);
 
   a_flush_pulse :
   assert property (ctrl_flush_o |=> !ctrl_flush_o);
