@@ -574,10 +574,22 @@ module bm_trk_rresp
     end
   end
 
-  // Pass-through beats take the output when no buffered burst runs or waits
+  // Pass-through beats take the output when no buffered burst runs or waits. A waiting burst
+  // holds them off from the cycle after it shows, because slot readiness depends on the fail bit
+  // and the memory port's AR, which arrive too late for the RREADY output.
+
+  logic wait_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_seen_q <= 1'b0;
+    end else if (wait_valid != wait_seen_q) begin
+      wait_seen_q <= wait_valid;
+    end
+  end
 
   assign pass_rready_o = out_in_ready
-      && (pass_active_q || !stream_active_q && !s1_valid_q && !wait_valid);
+      && (pass_active_q || !stream_active_q && !s1_valid_q && !wait_seen_q);
   assign pass_fire = mem_data_r_valid_i && mem_data_r_i.pass;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -625,7 +637,7 @@ module bm_trk_rresp
   end
 
   assign idle_o = !stream_active_q && !pass_active_q && !s1_valid_q && !out_valid_q
-      && !skid_valid_q;
+      && !skid_valid_q && !wait_seen_q;
 
   logic unused_rresp;
   assign unused_rresp = ^{normal_grant, displaced_grant, pad_rsp_i.dest.old_ctr};
