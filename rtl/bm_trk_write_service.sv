@@ -209,12 +209,15 @@ module bm_trk_write_service
     assign b_payload[s] = '{id: req_i[s].id, resp: resp_i[s]};
   end
 
-  // Counter requests
+  // Counter requests. The counter manager's ready comes late through the share, so the
+  // register is refilled only when empty to keep it off the slots' state registers. A write needs
+  // one lookup per line, which leaves the gap free.
   logic [SLOT_W-1:0] unused_ctr_slot;
 
   bm_trk_pick #(
-      .NUM_SLOTS(SLOTS),
-      .WIDTH    ($bits(ctr_req_t))
+      .NUM_SLOTS (SLOTS),
+      .WIDTH     ($bits(ctr_req_t)),
+      .LOAD_EMPTY(1'b1)
   ) u_ctr_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
