@@ -733,13 +733,6 @@ module bm_req_tracker
   assign trk_ctrl_fault_valid_o = fault_valid_q;
   assign trk_ctrl_fault_o = fault_q;
 
-  logic own_pad;
-  logic own_result;
-
-  assign own_pad = pad_trk_valid_i && (pad_trk_rsp_i.dest.slot < chk_slot_t'(CHK_SLOT_REENC_BASE));
-  assign own_result = mac_trk_result_valid_i
-      && (mac_trk_result_slot_i < chk_slot_t'(CHK_SLOT_REENC_BASE));
-
   // A request is outstanding until its B or its last R beat has been taken upstream, and a write
   // tracker frees as its B enters the output register. The wipe writes every buffer.
   assign trk_ctrl_idle_o = rd_idle && (&wr_free) && !wr_alloc_valid && !s_axi_bvalid_o
@@ -748,12 +741,13 @@ module bm_req_tracker
   // The B of a freed write tracker and the requests that a fail left behind still wait in their
   // output registers, so every valid output keeps the clock running until it is taken. A ciphertext
   // beat on its way to the MAC engine belongs to a busy write tracker, and its valid, which the
-  // fail bit gates, is left out to keep the control port off the clock gate. Pads and
-  // check results of the sequencer's slots are broadcast here too, and they do not wake the unit.
+  // fail bit gates, is left out to keep the control port off the clock gate. Pads and check
+  // results of the sequencer's slots are broadcast here too, and they wake the unit as well,
+  // because the slot numbers arrive too late for the clock gate.
   assign clock_enable = s_axi_arvalid_i || s_axi_awvalid_i || s_axi_wvalid_i || intake_load
       || ctrl_trk_wipe_i || wipe_active_q
-      || !trk_ctrl_idle_o || s_axi_bvalid_o || ctr_trk_valid_i || own_pad || own_result
-      || mac_trk_gen_valid_i || cache_trk_rsp_valid_i
+      || !trk_ctrl_idle_o || s_axi_bvalid_o || ctr_trk_valid_i || pad_trk_valid_i
+      || mac_trk_result_valid_i || mac_trk_gen_valid_i || cache_trk_rsp_valid_i
       || mem_data_r_valid_i || mem_trk_b_valid_i || trk_ctr_valid_o || trk_pad_valid_o
       || trk_mac_open_valid_o || trk_mac_mask_valid_o || trk_mac_tag_valid_o
       || trk_cache_req_valid_o || trk_mem_ar_valid_o || trk_mem_aw_valid_o || trk_mem_w_valid_o

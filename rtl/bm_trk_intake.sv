@@ -243,7 +243,9 @@ module bm_trk_intake
       && !(tail_done && (rd_done_id_i == s_axi_arid_i));
   assign rd_alloc_pred_slot_o = tail_slot_q[s_axi_arid_i];
 
-  assign intake_load_o = ready_load || ar_fire || tail_done;
+  // The unit's clock wake leaves out handshakes and read completions, which come with a valid
+  // input or a busy read tracker anyway. A completion would put the whole R path on the wake.
+  assign intake_load_o = ready_load;
 
   logic unused_intake;
   assign unused_intake = ^{cfg_i.fail, cfg_i.region_line_mask, cfg_i.mac_base_line};
