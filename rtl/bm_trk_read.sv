@@ -320,13 +320,20 @@ module bm_trk_read
   // Lines decrypted for upstream. A held read never has its mask out, so no check of it
   // completes until it starts over.
 
-  logic [N-1:0] decrypted;
+  // The slot only selects among register terms here, because the result slot arrives late and
+  // the count leaves the unit in the same cycle.
+  logic [2**READ_SLOT_W-1:0] countable;
 
-  for (genvar s = 0; s < N; s++) begin : g_decrypted
-    assign decrypted[s] = result_hit[s] && mask_issued_q[s] && valid_q[s] && !dn_err_q[s];
+  always_comb begin
+    countable = '0;
+    for (int s = 0; s < N; s++) begin
+      countable[s] = mask_issued_q[s] && valid_q[s] && !dn_err_q[s];
+    end
   end
 
-  assign rd_decrypted_o = (decrypted != '0) && mac_rd_result_match_i;
+  assign rd_decrypted_o = mac_rd_result_valid_i && mac_rd_result_match_i
+      && (mac_rd_result_slot_i < CHK_SLOT_W'(N))
+      && countable[mac_rd_result_slot_i[READ_SLOT_W-1:0]];
 
   // Events
 
