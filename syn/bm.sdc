@@ -74,19 +74,20 @@ set handoff_ports(550) {
   cfg_i ctrl_cfg_o ctrl_fail_i
 }
 set handoff_ports(600) {
-  cache_ctrl_idle_i cache_ctrl_idle_o ctr_ctrl_busy_i ctr_ctrl_busy_o fail_i key_enc_i key_mac_i
-  key_valid_i m_axi_arready_i m_axi_awready_i m_axi_bid_i m_axi_bresp_i m_axi_bvalid_i
-  m_axi_rdata_i m_axi_rid_i m_axi_rlast_i m_axi_rresp_i m_axi_rvalid_i m_axi_wready_i
-  mem_ctrl_eng_idle_i mem_ctrl_eng_idle_o paddr_i penable_i pprot_i psel_i pstrb_i pwdata_i
-  pwrite_i s_axi_araddr_i s_axi_arburst_i s_axi_arcache_i s_axi_arid_i s_axi_arlen_i
-  s_axi_arlock_i s_axi_arprot_i s_axi_arqos_i s_axi_arsize_i s_axi_arvalid_i s_axi_awaddr_i
-  s_axi_awburst_i s_axi_awcache_i s_axi_awid_i s_axi_awlen_i s_axi_awlock_i s_axi_awprot_i
-  s_axi_awqos_i s_axi_awsize_i s_axi_awvalid_i s_axi_bready_i s_axi_rready_i s_axi_wdata_i
-  s_axi_wlast_i s_axi_wstrb_i s_axi_wvalid_i seq_ctrl_busy_i seq_ctrl_busy_o tree_ctrl_busy_i
-  tree_ctrl_busy_o
+  cache_ctrl_idle_i cache_ctrl_idle_o ctr_ctrl_busy_i ctr_ctrl_busy_o ctrl_flush_i ctrl_flush_o
+  ctrl_trk_wipe_i ctrl_trk_wipe_o fail_i key_enc_i key_mac_i key_valid_i m_axi_arready_i
+  m_axi_awready_i m_axi_bid_i m_axi_bresp_i m_axi_bvalid_i m_axi_rdata_i m_axi_rid_i m_axi_rlast_i
+  m_axi_rresp_i m_axi_rvalid_i m_axi_wready_i mem_ctrl_eng_idle_i mem_ctrl_eng_idle_o
+  mem_trk_ar_shown_i mem_trk_ar_shown_o paddr_i penable_i pprot_i psel_i pstrb_i pwdata_i pwrite_i
+  s_axi_araddr_i s_axi_arburst_i s_axi_arcache_i s_axi_arid_i s_axi_arlen_i s_axi_arlock_i
+  s_axi_arprot_i s_axi_arqos_i s_axi_arsize_i s_axi_arvalid_i s_axi_awaddr_i s_axi_awburst_i
+  s_axi_awcache_i s_axi_awid_i s_axi_awlen_i s_axi_awlock_i s_axi_awprot_i s_axi_awqos_i
+  s_axi_awsize_i s_axi_awvalid_i s_axi_bready_i s_axi_rready_i s_axi_wdata_i s_axi_wlast_i
+  s_axi_wstrb_i s_axi_wvalid_i seq_ctrl_busy_i seq_ctrl_busy_o tree_ctrl_busy_i tree_ctrl_busy_o
 }
 set handoff_ports(700) {
-  seq_trk_block_page_i seq_trk_block_page_o
+  ctrl_mac_zeroize_i ctrl_pad_zeroize_i ctrl_zeroize_i ctrl_zeroize_o seq_trk_block_page_i
+  seq_trk_block_page_o
 }
 set handoff_ports(750) {
   mac_mem_rready_hold_i mac_mem_rready_hold_o seq_trk_block_valid_i seq_trk_block_valid_o
@@ -104,8 +105,7 @@ set handoff_ports(850) {
 set handoff_ports(900) {
   mac_chk_result_valid_o mac_gen_rsp_i mac_gen_rsp_o mac_gen_valid_i mac_gen_valid_o
   mac_seq_result_valid_i mac_trk_result_valid_i src_ctrl_validated_lines_i trk_ctr_req_i
-  trk_ctr_req_o trk_ctrl_idle_i trk_ctrl_idle_o trk_mac_tag_valid_i trk_mac_tag_valid_o
-  trk_mem_pass_rready_i trk_mem_pass_rready_o
+  trk_ctr_req_o trk_mac_tag_valid_i trk_mac_tag_valid_o trk_mem_pass_rready_i trk_mem_pass_rready_o
 }
 set handoff_ports(950) {
   eng_ctrl_idle_i eng_ctrl_idle_o trk_mac_open_valid_i trk_mac_open_valid_o
@@ -114,8 +114,8 @@ set handoff_ports(1000) {
   cache_cli_rsp_o cache_cli_rsp_valid_o cache_ctr_rsp_i cache_ctr_rsp_valid_i cache_mem_ar_valid_o
   cache_seq_rsp_i cache_seq_rsp_valid_i cache_tree_rsp_i cache_tree_rsp_valid_i cache_trk_rsp_i
   cache_trk_rsp_valid_i eng_mem_ar_valid_i seq_mac_open_slot_i seq_mac_open_slot_o
-  seq_mac_open_valid_i seq_mac_open_valid_o seq_mac_tag_slot_i seq_mac_tag_slot_o
-  seq_mem_ar_valid_o tree_mem_ar_valid_o trk_mac_open_slot_i trk_mac_open_slot_o
+  seq_mac_open_valid_i seq_mac_open_valid_o seq_mac_tag_slot_i seq_mac_tag_slot_o seq_mem_ar_valid_o
+  tree_mem_ar_valid_o trk_ctrl_idle_i trk_ctrl_idle_o trk_mac_open_slot_i trk_mac_open_slot_o
   trk_mac_tag_slot_i trk_mac_tag_slot_o
 }
 set handoff_ports(1100) {
@@ -123,10 +123,9 @@ set handoff_ports(1100) {
   seq_mac_tag_valid_i seq_mac_tag_valid_o
 }
 set handoff_ports(1150) {
-  ctrl_mac_zeroize_i ctrl_pad_zeroize_i ctrl_zeroize_i ctrl_zeroize_o mac_chk_mask_ready_i
-  mac_chk_mask_ready_o mac_chk_result_slot_o mac_seq_result_slot_i mac_trk_result_slot_i
-  pad_rsp_valid_o pad_seq_valid_i pad_trk_valid_i seq_mac_mask_valid_i seq_mac_mask_valid_o
-  trk_ctr_valid_i trk_ctr_valid_o
+  mac_chk_mask_ready_i mac_chk_mask_ready_o mac_chk_result_slot_o mac_seq_result_slot_i
+  mac_trk_result_slot_i pad_rsp_valid_o pad_seq_valid_i pad_trk_valid_i seq_mac_mask_valid_i
+  seq_mac_mask_valid_o trk_ctr_valid_i trk_ctr_valid_o
 }
 set handoff_ports(1200) {
   cache_ctrl_fault_valid_o cache_tree_held_i cache_tree_held_o mac_trk_gen_rsp_i mac_trk_gen_rsp_o
@@ -182,7 +181,7 @@ set handoff_ports(1550) {
   tree_cache_update_entry_o trk_ctrl_wiping_i trk_ctrl_wiping_o
 }
 set handoff_ports(1600) {
-  ctrl_flush_i ctrl_flush_o tree_cache_update_drop_i tree_cache_update_drop_o
+  tree_cache_update_drop_i tree_cache_update_drop_o
 }
 set handoff_ports(1650) {
   chk_mac_tag_i chk_mac_tag_o mac_tree_gen_ready_i mac_tree_gen_ready_o mem_mac_rbeat_slot_i
@@ -197,19 +196,19 @@ set handoff_ports(1700) {
 }
 set handoff_ports(1750) {
   cache_mem_ar_o eng_mem_ar_i mac_seq_gen_ready_i mac_seq_gen_ready_o mem_cache_aw_ready_i
-  mem_eng_aw_ready_o mem_seq_aw_ready_i mem_tree_aw_ready_i seq_mem_ar_o seq_pad_req_i
-  seq_pad_req_o tree_mem_ar_o trk_ctrl_decrypted_lines_i trk_ctrl_decrypted_lines_o trk_pad_req_i
-  trk_pad_req_o unit_ctrl_busy_i unit_ctrl_busy_o
+  mem_eng_aw_ready_o mem_seq_aw_ready_i mem_tree_aw_ready_i seq_mem_ar_o seq_pad_req_i seq_pad_req_o
+  tree_mem_ar_o trk_pad_req_i trk_pad_req_o unit_ctrl_busy_i unit_ctrl_busy_o
 }
 set handoff_ports(1800) {
   cache_tree_update_entry_i cache_tree_update_entry_o gen_mac_beat_valid_i gen_mac_beat_valid_o
   mem_cache_ar_ready_i mem_eng_ar_ready_o mem_seq_ar_ready_i mem_tree_ar_ready_i pad_seq_ready_i
-  pad_seq_ready_o pad_trk_ready_i pad_trk_ready_o
+  pad_seq_ready_o pad_trk_ready_i pad_trk_ready_o trk_ctrl_decrypted_lines_i
+  trk_ctrl_decrypted_lines_o
 }
 set handoff_ports(1850) {
   cache_mem_aw_o cache_tree_update_valid_i cache_tree_update_valid_o cache_tree_verify_line_i
-  cache_tree_verify_line_o ctrl_trk_wipe_i ctrl_trk_wipe_o eng_mem_aw_i seq_mem_aw_o
-  tree_mac_gen_beat_i tree_mac_gen_beat_o tree_mem_aw_o
+  cache_tree_verify_line_o eng_mem_aw_i seq_mem_aw_o tree_mac_gen_beat_i tree_mac_gen_beat_o
+  tree_mem_aw_o
 }
 set handoff_ports(1900) {
   cache_mem_w_o cache_tree_fill_ready_i cache_tree_fill_ready_o eng_mem_w_i seq_mem_w_o
