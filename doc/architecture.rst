@@ -312,16 +312,10 @@ no effect. A probe reads one row of a node if the node is on chip, and says
 whether the line is outstanding in the eviction buffer. A pinning probe also
 pins the way it hit for its walk slot, in one of four pin registers, and
 records the node's level beside its tag. An insert writes a node one row per
-request. A verify walk's insert takes a free way, or else the first of three
-ways that holds a clean line and is not pinned: the pseudo-LRU way, the other
-way of its half, then the older way of the other half. The most recently used
-way is never taken, and with none of the three clean the insert is dropped.
-Dirty counter blocks that no request touches tend to sit in the pseudo-LRU
-way, because the victim choice of a miss passes over them while the set holds
-a MAC line, so an insert that tried only that way was dropped in most sets of
-a cache left full of older dirty blocks. An update walk's insert takes the
-way that the victim choice of a miss would give (a free way first, pinned ways
-never). For its lowest rebuilt node
+request. A verify walk's insert takes a free way, or else the pseudo-LRU way
+if it holds a clean line that is not pinned, and is dropped otherwise. An
+update walk's insert takes the way that the victim choice of a miss would give
+(a free way first, pinned ways never). For its lowest rebuilt node
 (``wmask`` 2'b01), a dirty line in that way is moved into the eviction entry
 that is held for the walk's slot. For its other rebuilt nodes (``wmask``
 2'b10), a dirty line is moved only into a free entry, and with none the insert
@@ -661,14 +655,13 @@ Age order
 
 Inserts
   A verify walk inserts the nodes it verified, and an update walk the nodes it
-  rebuilt, clean. A verify walk's node takes only a free way or a clean way
-  that is neither pinned nor the most recently used one. An update walk's
-  lowest rebuilt node may also push a dirty victim out, into the walk's own
-  eviction entry once that entry's write has its B (P3, see the metadata
-  cache), which keeps the level-1 node of a write stream on chip after the
-  first walk under it. Its other rebuilt nodes push a victim only into a free
-  entry and are dropped otherwise, so a walk never waits for an entry that
-  another request holds.
+  rebuilt, clean. A verify walk's node takes only a free way or a clean
+  pseudo-LRU way that is not pinned. An update walk's lowest rebuilt node may
+  also push a dirty victim out, into the walk's own eviction entry once that
+  entry's write has its B (P3, see the metadata cache), which keeps the
+  level-1 node of a write stream on chip after the first walk under it. Its
+  other rebuilt nodes push a victim only into a free entry and are dropped
+  otherwise, so a walk never waits for an entry that another request holds.
   With the verify rule for those nodes, the upper levels of a deep tree fell
   out of the cache, every walk claimed the shared upper nodes, and
   ``tree_wb_insert_before_b`` (seed 128, ``s = 34``) left writes waiting

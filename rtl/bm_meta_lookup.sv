@@ -280,23 +280,23 @@ module bm_meta_lookup
     end
   end
 
-  // Node insert: a free way, or else the first clean one of the pseudo-LRU way, its neighbour and
-  // the older way of the other half. It never takes the newest way or a dirty line.
-  logic [META_WAYS-1:0] usable_clean;
-  logic [2:0][WAY_W-1:0] node_order;
+  // Node insert: a free way, or else the pseudo-LRU way if it holds a clean line. Taking any
+  // clean way pushed out hot counter blocks and MAC lines, and a dirty line is never evicted for
+  // a node, so otherwise the insert is dropped.
+  logic usable_clean_plru;
 
-  assign node_order[0] = plru_way;
-  assign node_order[1] = {plru_way[1], !plru_way[0]};
-  assign node_order[2] = {!plru_way[1], query_plru[0] ? query_plru[1] : query_plru[2]};
-  assign usable_clean = choosable & query_valid_o & ~query_dirty_o
-      & ~(META_WAYS'(1) << {!plru_way[1], !node_order[2][0]});
+  assign usable_clean_plru = choosable[plru_way] && query_valid_o[plru_way]
+      && !query_dirty_o[plru_way];
 
   always_comb begin
-    node_found_o = (|usable_free) || (|usable_clean);
-    node_way_o = usable_clean[node_order[0]] ? node_order[0]
-        : usable_clean[node_order[1]] ? node_order[1] : node_order[2];
-    for (int w = META_WAYS - 1; w >= 0; w--) begin
-      if (usable_free[w]) node_way_o = WAY_W'(w);
+    node_found_o = (|usable_free) || usable_clean_plru;
+    node_way_o   = plru_way;
+    if (|usable_free) begin
+      for (int w = META_WAYS - 1; w >= 0; w--) begin
+        if (usable_free[w]) begin
+          node_way_o = WAY_W'(w);
+        end
+      end
     end
   end
 
