@@ -387,10 +387,10 @@ walk's read and its patch loses nothing.
        write traffic that way usually holds a dirty MAC line, so verified
        nodes were dropped although the set had a clean way.
      - low
-     - Letting an insert take any clean way pushed hot counter blocks out
-       and doubled the update walks of ``r12``. An insert takes a free way,
-       or else the first clean one of the pseudo-LRU way, its neighbour and
-       the older way of the other half, never the newest (see F7).
+     - Not changed. Letting an insert take any clean way pushed hot counter
+       blocks out and doubled the update walks of ``r12``, so an insert takes
+       a free way, or else the pseudo-LRU way only if it is clean. The
+       specification now states exactly this rule.
      - metadata cache testbench, ``tree_cached_walk``, ``meta_back_to_back_miss``
    * - N3
      - The specification said that a changed memory copy of an on-chip node
@@ -791,7 +791,7 @@ Four rules changed together: a write reads its MAC line before it
 increments its counter and retries its tag write once, a request counts as
 sent once it is offered on ``m_axi`` and everything not sent is withdrawn at
 the fail, STATUS.IDLE counts responses waiting for their ready and the wipe,
-and a verify walk's node insert may take any of three clean ways. A reviewer
+and a verify walk's node insert could take any of three clean ways. A reviewer
 who had only the requirements and the documents worked cases through them.
 F1, F3 and F6 changed the specification. F5 does not hold, because the
 sequencer sends one line write at a time and its next AW follows the last W
@@ -854,9 +854,9 @@ issues.
      - The bound also counts from the end of a wipe already running.
      - none yet
    * - F7
-     - Review row N2 still said an insert takes only the pseudo-LRU way,
-       and ``r12`` was not measured again under the wider insert rule.
+     - Review row N2 said an insert takes only the pseudo-LRU way, and
+       ``r12`` was not measured again under the wider insert rule.
      - low
-     - The insert rule is the one stated in "Tree nodes on chip", rule 5.
-       ``r12`` stays a listed known failure at a p99 of 7 cycles.
-     - ``tree_cached_walk``, ``throughput_cold``, ``r12``
+     - The wider rule was taken back, because two tree tests lost the
+       sequences they build, so N2 holds again.
+     - ``tree_wb_model_outstanding``, ``tree_progress_oldest_update``
