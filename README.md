@@ -8,10 +8,14 @@ encrypted with AES-128 in counter mode under a split counter (a 48-bit major
 per 4 KiB page, a 7-bit minor per line) and carries a 64-bit GMAC tag. The
 design is hand-written SystemVerilog for one 360 MHz clock on ASAP7.
 
-This is not yet release 1.0. Every feature of the specification is built,
-the four throughput, latency and power targets are met, and every unit meets
-2,777 ps (360 MHz) at both corners in its layout. Six new runs of the tree
-progress tests do not yet bring about the case they aim at, and the
+This is not yet release 1.0. Every feature of the specification is built, and
+the latency, idle and AES-duty targets are met. Sequential reads reach the
+80% target when they start from a cache full of other pages' clean metadata,
+but not from one full of other pages' dirty metadata. Under port budgets that
+now add up across every unit border, nine of the twelve units meet 2,777 ps
+(360 MHz) at both corners in their layouts, and the request tracker, the
+metadata cache and the tree engine miss at the slow corner. Six runs of the
+tree progress tests do not yet bring about the case they aim at, and the
 whole-tracker ordering proof is bounded, not unbounded. The known-issues list
 at the end gives each miss with its figure.
 
@@ -110,56 +114,61 @@ from 80 to 140 cycles (110 on average).
 | Target | Required | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | added read latency with a counter hit, p99 over 10,000 random reads | at most 6 cycles | 6 cycles | `make test` (`latency`) |
-| sequential reads, share of the upstream peak, with the stream's MAC lines and counter blocks fetched as it runs | at least 80% | 81.9% | `make test` (`throughput_cold`) |
+| sequential reads, share of the upstream peak from the first AR to the last RLAST, with the stream's MAC lines and counter blocks fetched as it runs | at least 80% | 81.9% to 82.6% from a cache full of other pages' clean metadata (three seeds); 74.8% to 78.3% from one full of other pages' dirty metadata (eight seeds, missed) | `make test` (`throughput_cold_spread`, `throughput_cold`) |
 | enables outside control after 16 idle cycles | none | none of the 25 watched enables (the clock gates of the nine units outside control and every RAM enable), after protected traffic, after a re-encryption and in bypass | `make test` (`idle`) |
 | AES stage-enable duty at 25% random load | at most 35% | 24.7% | `make test` (`aes_duty`) |
-| 360 MHz at the ASAP7 slow corner | no negative slack | met at 2,777 ps by all twelve units laid out alone, at the slow and the fast corner, setup and hold (see Layout) | `make pnr` |
+| 360 MHz at the ASAP7 slow corner | no negative slack | met at 2,777 ps by nine of the twelve units laid out alone, at the slow and the fast corner, setup and hold; missed at the slow corner by the request tracker (-5 ps), the metadata cache (-82 ps) and the tree engine (-108 ps) (see Layout) | `make pnr` |
 
 The cold stream reads 8,192 lines (512 KiB, four times what a cache full of
-MAC lines covers) in address order with eight IDs. Before it starts, its
-lines are written and then two other quarters of the region are written and
-read, which pushes every counter block, MAC line and tree node of the stream
-out of the cache. The test counts the downstream reads by kind and checks
-that one MAC line per 8 lines and one counter block per page were fetched.
+MAC lines covers) in address order with eight IDs, and the memory returns
+ready reads of different IDs in any order. Before it starts, its lines are
+written and then pushed out of the cache by other traffic. In
+`throughput_cold_spread` that traffic writes two other quarters of the
+region and reads one of them, which leaves the cache full of clean metadata.
+In `throughput_cold` it is 768 reads and writes to 384 other pages, which
+leave 150 to 170 of the 256 ways dirty, so the stream pushes those dirty lines
+out as it runs and their update walks compete with it. Both tests count the
+downstream reads by kind and check that one MAC line per 8 lines and one
+counter block per page were fetched.
 
 Reported figures without a target:
 
 | Figure | Measured | Make target (test) |
 | --- | --- | --- |
-| sequential reads right after writing them (warm, metadata partly on chip) | 88.3% of the port | `make test` (`throughput`) |
-| full-line writes in address order over 2 MiB, share of the upstream write peak | 30.3% | `make test` (`tree_write_stream`) |
-| node writes per dirty counter block written back, same stream (D - 1 = 4) | 0.26 (95 node writes for 359 write-backs) | `make test` (`tree_write_stream`) |
+| sequential reads right after writing them (warm, metadata partly on chip) | 88.5% of the port | `make test` (`throughput`) |
+| full-line writes in address order over 2 MiB, share of the upstream write peak | 28.0% | `make test` (`tree_write_stream`) |
+| node writes per dirty counter block written back, same stream (D - 1 = 4) | 0.26 (94 node writes for 357 write-backs) | `make test` (`tree_write_stream`) |
 | uniform random full-line reads and writes over a 64 MiB region | 3.3% of the port | `make test` (`random_region`) |
 | node reads and node writes per block when eight dirty counter blocks under one off-chip level-1 node leave the cache | 0.5 each at depth 5, 0.875 each at depth 8 | `make test` (`tree_progress_siblings`) |
-| added latency of reads that fetch metadata, mixed traffic | p50 6, p99 159 cycles (counter-hit reads of the same run: p99 7, see Known issues) | `make test` (`r12`) |
+| added latency of reads that fetch metadata, mixed traffic | p50 6, p99 181 cycles (counter-hit reads of the same run: p99 7, see Known issues) | `make test` (`r12`) |
 
 Synthesis at 2,777 ps with the ASAP7 RVT slow-corner libraries (worst setup
 slack is the synthesis estimate, before placement):
 
 | Build | Cells | Registers | Worst setup slack | Make target |
 | --- | --- | --- | --- | --- |
-| whole default build (16 KiB cache) | 336,574 | 58,218 | +28 ps | `make synth` |
+| whole default build (16 KiB cache) | 332,708 | 58,308 | +2 ps | `make synth` |
 
 Synthesis spends any spare time on area, so the slack it reports at the
 stated clock is close to zero whatever the margin of the logic, and the
 layout at the clock is the sign-off. The latest path of the default build
-runs from the downstream R channel's ID to the request tracker's clock-gate
-enable. Per unit in the default build (cells and registers, from
+runs inside the request tracker, from its downstream AR register to a read
+tracker's AR flag. Per unit in the default build (cells and registers, from
 `make synth`):
 
 | Unit | Cells | Registers | Macros |
 | --- | --- | --- | --- |
-| request tracker | 85,122 | 15,613 | 18 fakeregfile_64x64 |
-| MAC engine | 66,388 | 8,395 | |
-| metadata cache | 49,187 | 12,452 | 4 fakeram_256x128, 2 fakeregfile_64x64 |
-| tree engine | 46,350 | 9,799 | 4 fakeregfile_64x64 |
-| pad engine | 35,719 | 2,932 | |
-| sequencer | 15,845 | 3,425 | |
-| counter manager | 11,809 | 2,300 | |
-| memory port | 10,377 | 2,227 | |
-| control | 3,452 | 1,045 | |
-| MAC and pad shares, glue | 106 | 30 | |
-| top level | 12,219 | 0 | |
+| request tracker | 86,435 | 15,702 | 18 fakeregfile_64x64 |
+| MAC engine | 65,579 | 8,395 | |
+| tree engine | 46,666 | 9,799 | 4 fakeregfile_64x64 |
+| metadata cache | 45,649 | 12,452 | 4 fakeram_256x128, 2 fakeregfile_64x64 |
+| pad engine | 35,632 | 2,932 | |
+| sequencer | 15,797 | 3,425 | |
+| counter manager | 12,076 | 2,300 | |
+| memory port | 10,322 | 2,227 | |
+| control | 3,445 | 1,046 | |
+| MAC and pad shares, glue | 108 | 30 | |
+| top level | 10,999 | 0 | |
 
 The top level holds only wiring and a small glue unit (`bm_top_glue`: the
 reset synchronizer, the busy and idle inputs of control and the MAC
@@ -174,13 +183,15 @@ not reach 78 of its pins without spacing violations.
 Line and branch coverage of `rtl/` over the Verilator runs of `make test`
 (every unit testbench and the top-level tests in
 `dv/top/verilator_tests.txt`, the latter from random register and RAM
-contents), from `make coverage`: 99.4% of lines (4,196 of 4,223) and 98.9%
-of branches (1,722 of 1,742) over 51 Verilator runs. The files below 90% are
-`bm_meta_cache.sv` and `bm_trk_intake.sv` (83.3% and 88.9% of branches);
-`bm_trk_write_slot.sv` is at 98.6% of lines. The exclusions and their reasons
-are in `dv/coverage/exclusions.txt`, and the cover points of the test plan
-are in `dv/coverage/` (62 of 62 hit). Of the checkers' cover properties, 113
-of 121 instances are hit (see Known issues for the others).
+contents), from `make coverage`: 99.4% of lines (4,259 of 4,286) and 98.8%
+of branches (1,753 of 1,774) over 57 Verilator runs. The files below 90% are
+`bm_meta_cache.sv` and `bm_trk_intake.sv` (83.3% and 88.9% of branches).
+These figures come from the run just before the wider node insert of the
+cache was taken back, which changed only `bm_meta_lookup.sv`. The exclusions
+and their reasons are in `dv/coverage/exclusions.txt`, and the cover points
+of the test plan are in `dv/coverage/` (62 of 62 hit). Of the checkers'
+cover properties, 119 of 130 instances are hit (see Known issues for the
+others).
 
 `make formal` runs SymbiYosys on small builds (`formal/README.rst`): the
 tracker intake's allocation and same-line dependencies (unbounded) and its
@@ -195,8 +206,8 @@ miss registers (one fetch and one fill per miss, unbounded) and, with the
 replay store behind them, one replay per merged request (unbounded). Every
 property is also a concurrent assertion in a bound checker that the
 simulator runs. The response time of a protected write is checked only in
-simulation. `make formal` passes every task it runs, in 8 minutes with two
-tasks at a time.
+simulation. `make formal` passes every task it runs, in 20 minutes with two
+tasks at a time on a loaded machine.
 
 The tree engine carries a progress checker in every top-level test. For
 each waiting walk request it counts the walks started and the launch
@@ -224,53 +235,109 @@ configuration (`syn/config.mk`) and one constraint file (`syn/bm.sdc`), on
 ASAP7 at 2,777 ps (360 MHz rounded down) with the slow (WC) and fast (BC)
 corners. Each unit is synthesized flat, placed and routed by the stock
 OpenROAD flow, checked by `syn/pnr_check.py` and compared with its RTL by the
-equivalence checker. Port delays are given against a virtual clock with a
-source latency of 150 ps, which stands for the clock tree of the unit on the
-other side of the port, and most ports get a quarter of the period. Every
-unit's `rst_ni` is driven directly by the output register of the reset
-synchronizer in the glue unit, so it is given 600 ps: 350 ps for that
-register's clock-to-output, which the glue's layout checks on its `rst_no`
-port at both corners, and 250 ps for the top-level wire, which no layout
-covers. The request tracker is laid out and proved at 8 read trackers, which
-the requirements allow for a block past 40,000 cells, because the
-equivalence checker gave no answer on the flat netlist of the 32-tracker
-build. Every other unit is at its default size.
+equivalence checker.
 
-The rows come from `make pnr-<unit>` with `PNR_CORES=2` or 3, one unit at a
-time, each at the unit's final code.
+The port budgets of two neighbouring units add up. Every net between two
+units has a handoff time in `syn/bm.sdc`, counted from the clock edge at the
+units' `clk_i` pins. The driving unit must present the data by that time and
+the receiving unit may take it 150 ps later, which covers the wire between
+them. For a handoff time T the driver gets an output delay of 2,777 - T and
+the receiver an input delay of T + 150, so the two sides of every border add
+up to the period plus the wire. A unit that passes a net straight through
+sits between the handoff times of its input and output nets. Each layout
+times its ports from its own propagated clock tree, so the insertion delays
+in the table are already in the slacks. For hold, every output must hold
+until 80 ps after the edge and every input may assume it does. The block's
+own inputs are taken at 600 ps and its outputs are due at the default of
+1,450 ps. Every unit's `rst_ni` comes from the output register of the reset
+synchronizer in the glue, which must present it by 600 ps, and the units may
+assume it at 850 ps, with 250 ps for a route across the die. Most nets take
+the default handoff time of 1,450 ps. The others were set from the logic
+depth on both sides of each border and along chains of units that pass a
+signal straight through. `syn/budget_check.py`, which `make pnr-<unit>` runs
+first, fails where the two ends of a net carry different times. The wire
+allowances and the arrival of the clock at the same time at every unit's
+`clk_i` are assumptions, because the top level is never laid out.
 
-| Unit | Cells | Area (um2) | Utilisation | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Router DRC | Routed nets | Equivalence |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| control | 6,736 | 902 | 54.1% | +281 | +66 | +1,218 | +12 | 0 | 7,378 of 7,378 | proved |
-| counter manager | 14,722 | 1,921 | 42.7% | +304 | +65 | +1,158 | +10 | 0 | 15,023 of 15,023 | proved |
-| memory port | 11,807 | 1,608 | 44.2% | +758 | +58 | +1,083 | +11 | 0 | 12,906 of 12,906 | proved |
-| sequencer | 21,629 | 2,968 | 43.3% | +392 | +57 | +1,177 | +8 | 0 | 22,354 of 22,354 | proved |
-| pad share | 431 | 36 | 11.4% | +1,016 | +60 | +1,203 | +21 | 0 | 636 of 636 | proved |
-| MAC share | 2,077 | 189 | 8.1% | +906 | +68 | +1,146 | +17 | 0 | 3,194 of 3,194 | proved |
-| glue | 67 | 5 | 9.8% | +7 | +57 | +267 | +22 | 0 | 88 of 88 | proved |
-| pad engine | 36,360 | 4,830 | 41.8% | +634 | +56 | +1,230 | +16 | 0 | 36,594 of 36,594 | proved |
-| MAC engine | 71,584 | 9,786 | 43.1% | +644 | +42 | +1,311 | +31 | 0 | 72,261 of 72,261 | proved |
-| metadata cache | 60,561 | 14,380 | 42.5% | +483 | +53 | +952 | +31 | 0 | 62,234 of 62,234 | proved |
-| tree engine | 57,775 | 8,753 | 44.0% | +428 | +42 | +1,029 | +34 | 0 | 59,774 of 59,774 | proved |
-| request tracker (8 read trackers) | 122,206 | 17,694 | 48.4% | +231 | +54 | +908 | +33 | 0 | 124,180 of 124,180 | proved |
+The request tracker is laid out and proved at 8 read trackers, which the
+requirements allow for a block past 40,000 cells, because the equivalence
+checker gave no answer on the flat netlist of the 32-tracker build. Every
+other unit is at its default size. The rows come from `make pnr-<unit>` with
+`PNR_CORES=3` or 4, one or two units at a time, at the final code (the memory
+port, counter manager and shares at a commit whose sources and port times
+they share with it).
+
+| Unit | Cells | Area (um2) | Utilisation | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | WC tree (ps) | BC tree (ps) | Router DRC | Routed nets | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| control | 5,940 | 820 | 49.1% | +216 | +31 | +383 | +31 | 80 to 98 | 50 to 63 | 0 | 6,578 of 6,578 | proved |
+| counter manager | 15,222 | 1,959 | 43.7% | +57 | +43 | +267 | +38 | 159 to 179 | 86 to 97 | 0 | 15,527 of 15,527 | proved |
+| memory port | 12,818 | 1,695 | 46.6% | +62 | +33 | +181 | +32 | 155 to 175 | 84 to 96 | 0 | 13,915 of 13,915 | proved |
+| sequencer | 30,446 | 3,667 | 53.3% | +137 | +45 | +368 | +36 | 174 to 196 | 94 to 109 | 0 | 31,170 of 31,170 | proved |
+| pad share | 429 | 36 | 11.3% | +38 | +76 | +97 | +37 | 0 | 0 | 0 | 634 of 634 | proved |
+| MAC share | 2,353 | 213 | 8.8% | +9 | +55 | +57 | +29 | 63 to 73 | 33 to 39 | 0 | 3,470 of 3,470 | proved |
+| glue | 62 | 5 | 9.3% | +28 | +58 | +92 | +21 | 18 to 21 | 9 to 11 | 0 | 83 of 83 | proved |
+| pad engine | 37,206 | 4,919 | 42.3% | +335 | +71 | +423 | +33 | 190 to 213 | 104 to 118 | 0 | 37,439 of 37,439 | proved |
+| MAC engine | 75,377 | 10,293 | 44.0% | +87 | +50 | +421 | +25 | 230 to 264 | 122 to 151 | 0 | 76,054 of 76,054 | proved |
+| metadata cache | 65,910 | 14,961 | 44.1% | -82 | +53 | +111 | +27 | 248 to 280 | 130 to 159 | 0 | 67,583 of 67,583 | proved |
+| tree engine | 74,531 | 10,330 | 51.6% | -108 | +56 | +117 | +33 | 167 to 400 | 95 to 225 | 0 | 76,527 of 76,527 | proved |
+| request tracker (8 read trackers) | 136,661 | 19,056 | 51.1% | -5 | +59 | +192 | +25 | 217 to 494 | 121 to 273 | 0 | 138,633 of 138,633 | proved |
 
 Areas include the macros. The shares and the glue are pin-bound, so their
-die is sized for the pins and their utilisation is low. The glue's small WC
-setup slack is on `rst_no`, whose output delay holds the synchronizer to its
-350 ps clock-to-output budget.
+die is sized for the pins and their utilisation is low. The pad share holds a
+single register and has no clock tree.
 
 `make gate` synthesizes the default build and runs the `smoke` test on the
 netlist with the kit's cell models, from an unknown start. It passes if the
 test passes, every output but the address and data buses (write strobes
 included) is known on every clock after reset whatever its valid says, and
 those buses are known while their valid is asserted. At the final code the
-test passed on the netlist and every checked output was known on all 1,713
+test passed on the netlist and every checked output was known on all 1,744
 clocks after reset.
 
 ## Known issues
 
-- Six runs of the new tree progress tests do not bring about the case they
-  aim at and are listed in `dv/known_failures.txt`: in
+- The metadata cache (-82 ps), the tree engine (-108 ps) and the request
+  tracker (-5 ps) miss 2,777 ps at the slow corner in their layouts, which
+  were the second attempt under the new port budgets. The cache's latest
+  path runs from the tree engine's preference of eviction entries through the
+  cache's choice of the next update walk back to the tree engine, and the
+  tree engine's from its node-read flags through five OR gates to its busy
+  output, which control expects at 600 ps. Registering the busy flag and the
+  preference would cost a cycle each in the walk launch and the idle count.
+  The tracker's path ends in seven hold buffers that the repair added because
+  its clock tree is up to 494 ps deep against the 80 ps hold handoff.
+- `throughput_cold` reaches 74.8% to 78.3% of the upstream peak on its eight
+  seeds against 80%, when the stream starts from a cache with about 150
+  dirty lines of other pages. The downstream R channel is about 90% busy in
+  the window, and the rest is lost while the stream's misses wait behind the
+  update walks of the dirty lines it pushes out (on seed 104, 93 MAC-line
+  misses turned back for want of a free eviction-buffer entry, and verify
+  walks waiting on update walks in 1,082 of the 9,563 cycles with the
+  upstream R channel idle). Two attempts were made and neither was kept. Letting a
+  verify walk's node insert take any of three clean ways cut the stream's
+  own node reads from up to 96 to about 20 and gave 73.8% to 78.8%, but two
+  tree tests lost the sequences they build on. A replacement rule that gives
+  up clean lines before dirty ones reached 77.5% to 81.4% and broke the cache
+  testbench's eviction cases.
+- STATUS.IDLE can be set one cycle early, because a few single-cycle register
+  loads outside control (the fault registers of the tracker, cache and tree
+  engine, the fall of the tracker's page-busy flag, the MAC share's unlock)
+  do not count as activity.
+- The specification does not say whether a read that passed its check before
+  the fail but waits behind an older read with the same ID counts as queued
+  for the R channel (review row F4). The scoreboard requires an error for a
+  read whose first beat comes more than two cycles after the fail interrupt.
+- `fail_walk_wait` brings a walk request waiting through a quiet fail drain
+  about on one round in 32 (seed 304 of its three seeds), and `random_hot`,
+  written for the same case without a fail, never reached it.
+- Eight runs of the tree progress tests do not bring about the case they
+  aim at and are listed in `dv/known_failures.txt`. Two of them reached it
+  before writes read their MAC line ahead of the increment and the tracker's
+  border paths were retimed, which alter the cache contents the rounds build
+  on: `tree_progress_siblings` seed 161, where N1
+  leaves the cache and the node traffic of the 8 blocks is 5 reads and 6
+  writes against at most 4 each, and `tree_progress_pin` seed 169, which
+  reaches its case in 1 of 8 rounds against 4. In
   `tree_progress_oldest_verify` seeds 157 to 160 another dirty line leaves
   the cache shortly before the read under test and is older than it, in
   `tree_progress_full_buffer` seed 173 (4 KiB cache) at most six of the eight
@@ -327,9 +394,15 @@ clocks after reset.
   and then a failed refill, which no test arranges. No top-level run brought
   three MAC-share sources or two tag streams together, and none has shown
   them unreachable. A tree-engine testbench phase whose cache holds node
-  answers back while walks keep reading nodes would reach the last.
-- The top-level reset wire allowance of 250 ps is not measured, because the
-  top level is never laid out.
+  answers back while walks keep reading nodes would reach the last. The
+  memory port's `c_fail_drops_read` (a protected read dropped at the fail
+  before `m_axi` shows it) is hit in no Verilator run, its
+  `c_fail_refuses_aw` only at the top level, and the sequencer's
+  `c_aw_taken_in_zeroize` only in its unit testbench and in the simulator
+  run of `fail_reenc_aw`, which is not among the Verilator runs.
+- The wire allowances of the port budgets (150 ps between units, 250 ps for
+  the reset) and the arrival of the clock at every unit's `clk_i` at one time
+  are not measured, because the top level is never laid out.
 - Tree entries are 63-bit tags without a version. An attacker who records
   many versions of a node can replay one whose tag equals a later entry of
   its parent, with a chance of about q/2^63 per fetch for q recorded
