@@ -961,11 +961,8 @@ package reenc_seq_tb_pkg;
       end
     endfunction
 
-    // Zeroize in mid-page, then a full page on fresh keys
-    task test_zeroize();
-      page_case pc;
-      int unsigned start;
-      pc = mixed_case("zeroized", 48, 20);
+    // Installs a page and asks for it with no tracker users to wait for
+    task start_quiet_page(page_case pc);
       install(pc);
       cache.new_page();
       memory.new_page();
@@ -973,6 +970,14 @@ package reenc_seq_tb_pkg;
       tracker.busy_early = 0;
       tracker.releases = 0;
       tracker.requests.push_back(pc.page);
+    endtask
+
+    // Zeroize in mid-page, then a full page on fresh keys
+    task test_zeroize();
+      page_case pc;
+      int unsigned start;
+      pc = mixed_case("zeroized", 48, 20);
+      start_quiet_page(pc);
       start = vif.cycle;
       // Zeroize inside a W burst, which must still complete
       while (memory.b_count < 10 && vif.cycle < start + RELEASE_LIMIT) @(posedge vif.clk);
@@ -1013,13 +1018,7 @@ package reenc_seq_tb_pkg;
       int unsigned writes_after;
       line_addr_t line;
       pc = mixed_case(taken ? "zeroized_aw_taken" : "zeroized_aw_left", taken ? 52 : 53, 20);
-      install(pc);
-      cache.new_page();
-      memory.new_page();
-      tracker.busy_cycles = 0;
-      tracker.busy_early = 0;
-      tracker.releases = 0;
-      tracker.requests.push_back(pc.page);
+      start_quiet_page(pc);
       start = vif.cycle;
       while (memory.b_count < 4 && vif.cycle < start + RELEASE_LIMIT) @(posedge vif.clk);
       #2;
@@ -1062,13 +1061,7 @@ package reenc_seq_tb_pkg;
       page_case pc;
       int unsigned start;
       pc = mixed_case("reset", 50, 20);
-      install(pc);
-      cache.new_page();
-      memory.new_page();
-      tracker.busy_cycles = 0;
-      tracker.busy_early = 0;
-      tracker.releases = 0;
-      tracker.requests.push_back(pc.page);
+      start_quiet_page(pc);
       start = vif.cycle;
       while (memory.b_count < 20 && vif.cycle < start + RELEASE_LIMIT) @(posedge vif.clk);
       repeat ($urandom_range(5)) @(posedge vif.clk);
