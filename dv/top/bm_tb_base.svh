@@ -307,6 +307,7 @@ class bm_tb_req;
   bit [127:0] wdata[$];
   bit [15:0] wstrb[$];
   bit data_done;
+  longint data_cycle;
   longint seq;
   longint accept_cycle;
   longint done_cycle;

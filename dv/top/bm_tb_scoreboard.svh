@@ -284,6 +284,7 @@ class bm_tb_scoreboard;
     if (q.wdata.size() == int'(q.len) + 1) begin
       void'(w_order.pop_front());
       q.data_done   = 1;
+      q.data_cycle  = cycle;
       q.full_strobe = covers_line(q);
       if (q.cls == REQ_PROT) begin
         int unsigned minor = accepted_minor.exists(q.line) ? accepted_minor[q.line] : 0;

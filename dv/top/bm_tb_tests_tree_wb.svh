@@ -348,25 +348,34 @@
     // A write in flight waits only for its own downstream write, if it has one, whose W beats can
     // queue behind those of every engine and data write ahead of it (32 writes of four beats),
     // and then gets its B within the specification's 64 cycles. A write without one gets its B
-    // within 64 cycles of the first fail cycle. Held engine writes must not delay either.
+    // within 64 cycles of the first fail cycle. Either bound starts no earlier than the write's last
+    // W beat and the B of the write before it with the same ID, since B order per ID holds. Held engine writes must not
+    // delay either.
     answer_bound = longint'(env.mem.latency_max) + 32 * 4 + longint'(FAIL_ANSWER_LIMIT);
     foreach (env.sb.accepted_log[i]) begin
       bm_tb_req q = env.sb.accepted_log[i];
       longint   answered;
       longint   bound;
+      longint   base;
       if (!q.write || q.accept_cycle > first_fail_cycle()) continue;
       if (q.done_cycle >= q.accept_cycle && q.done_cycle < first_fail_cycle()) continue;
       in_flight++;
       own_writes += q.dn_b_seen;
       bound = q.dn_b_seen ? answer_bound : longint'(FAIL_ANSWER_LIMIT);
-      answered = q.done_cycle >= q.accept_cycle ? q.done_cycle - first_fail_cycle() : -1;
+      base = first_fail_cycle();
+      if (q.data_done && q.data_cycle > base) base = q.data_cycle;
+      foreach (env.sb.accepted_log[j]) begin
+        bm_tb_req w = env.sb.accepted_log[j];
+        if (w.write && w.id == q.id && w.seq < q.seq && w.done_cycle > base) base = w.done_cycle;
+      end
+      answered = q.done_cycle >= q.accept_cycle ? q.done_cycle - base : -1;
       if (answered > slowest_b) slowest_b = answered;
       if (answered < 0 || answered > bound) begin
         if (late_b++ == 0) late_first = $sformatf(", first %s B after %0d", q.describe(), answered);
       end
     end
     env.check(in_flight > 0 && late_b == 0, {name, ", writes answered after fail"}, $sformatf(
-              "%0d of %0d writes in flight (%0d with a downstream write) late or unanswered, slowest B %0d cycles after the first fail cycle, bound %0d or %0d%s",
+              "%0d of %0d writes in flight (%0d with a downstream write) late or unanswered, slowest B %0d cycles after the first fail cycle, its last W beat or the same-ID B before it, bound %0d or %0d%s",
               late_b,
               in_flight,
               own_writes,
