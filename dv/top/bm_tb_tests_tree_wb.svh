@@ -349,7 +349,8 @@
     // queue behind those of every engine and data write ahead of it (32 writes of four beats),
     // and then gets its B within the specification's 64 cycles. A write without one gets its B
     // within 64 cycles of the first fail cycle. Either bound starts no earlier than the write's last
-    // W beat and the B of the write before it with the same ID, since B order per ID holds. Held engine writes must not
+    // W beat, the response to its own merge read if that was offered by the fail, and the B of the
+    // write before it with the same ID, since B order per ID holds. Held engine writes must not
     // delay either.
     answer_bound = longint'(env.mem.latency_max) + 32 * 4 + longint'(FAIL_ANSWER_LIMIT);
     foreach (env.sb.accepted_log[i]) begin
@@ -364,6 +365,7 @@
       bound = q.dn_b_seen ? answer_bound : longint'(FAIL_ANSWER_LIMIT);
       base = first_fail_cycle();
       if (q.data_done && q.data_cycle > base) base = q.data_cycle;
+      if (q.dn_matched && q.dn_offer <= first_fail_cycle() && q.dn_last > base) base = q.dn_last;
       foreach (env.sb.accepted_log[j]) begin
         bm_tb_req w = env.sb.accepted_log[j];
         if (w.write && w.id == q.id && w.seq < q.seq && w.done_cycle > base) base = w.done_cycle;
@@ -375,7 +377,7 @@
       end
     end
     env.check(in_flight > 0 && late_b == 0, {name, ", writes answered after fail"}, $sformatf(
-              "%0d of %0d writes in flight (%0d with a downstream write) late or unanswered, slowest B %0d cycles after the first fail cycle, its last W beat or the same-ID B before it, bound %0d or %0d%s",
+              "%0d of %0d writes in flight (%0d with a downstream write) late or unanswered, slowest B %0d cycles after the first fail cycle or the later start of its bound, bound %0d or %0d%s",
               late_b,
               in_flight,
               own_writes,
