@@ -528,42 +528,118 @@
     end
   endtask
 
+  int unsigned evict_push_count;
+
+  // Full writes to pages in the upper half of the region whose counter blocks fall in the set of a
+  // line, one at a time, until the line has left the chip
+  task push_from_set(line_t target, int unsigned tries, output bit left);
+    int unsigned span = int'(cfg.pages() / 128) - 1;
+    bit dirty;
+    left = !on_chip(target, dirty);
+    for (int k = 0; k < int'(tries) && !left; k++) begin
+      int unsigned waited = 0;
+      set_write(target, cfg.pages() / 2, int'(evict_push_count++ % span));
+      while (waited++ < 600 && on_chip(target, dirty)) env.wait_cycles(1);
+      left = !on_chip(target, dirty);
+    end
+  endtask
+
+  // Children of a level-1 node whose counter blocks take sets of the 4 KiB build apart from the
+  // node's, so that pushing one of them out leaves the node and its siblings in place. Eight
+  // neighbouring counter blocks already take eight different sets.
+  function void apart_children(ref int children[$], input longint unsigned family);
+    line_t node = cfg.path_line(1, family);
+    children.delete();
+    for (int c = 0; c < 8; c++)
+    if (cfg.path_line(0, family + 64'(c)) % 16 != node % 16) children.push_back(c);
+  endfunction
+
+  int unsigned parents_dirtied;
+  int unsigned parents_left;
+  int unsigned children_after;
+
+  // One family. A first dirty child leaves, and its walk patches the level-1 node on chip, which
+  // makes the node dirty. The node is then pushed out while that child's write-back is held, and a
+  // second dirty child after it, whose walk needs the node while the node's own write-back is
+  // held. A child whose walk finds the node off chip rebuilds it clean, so we try the next one.
+  task parent_and_children(longint unsigned family, int first);
+    line_t node = cfg.path_line(1, family);
+    int children[$];
+    int second = -1;
+    bit dirty = 0;
+    bit left;
+    apart_children(children, family);
+    for (int i = 0; i < 3 && second < 0; i++) begin
+      longint unsigned page = family + 64'(children[(first + i) % children.size()]);
+      int unsigned waited = 0;
+      send(write_line(cfg.page_line(page, 5), any_id()), 32);
+      env.wait_idle();
+      push_from_set(cfg.path_line(0, page), 16, left);
+      if (!left) continue;
+      while (waited++ < 4000 && on_chip(node, dirty) && !dirty) env.wait_cycles(1);
+      if (on_chip(node, dirty) && dirty) second = children[(first + i + 1) % children.size()];
+    end
+    if (second < 0) return;
+    parents_dirtied++;
+
+    // Second child dirty on chip, written while the node is still there
+    send(write_line(cfg.page_line(family + 64'(second), 9), any_id()), 32);
+    env.wait_idle();
+    push_from_set(node, 16, left);
+    if (!left) return;
+    parents_left++;
+    push_from_set(cfg.path_line(0, family + 64'(second)), 16, left);
+    if (left) children_after++;
+  endtask
+
   // A dirty level-1 node waits in the eviction buffer while the walk of its dirty child needs it.
-  // Node and counter-block write-backs are held long, so that the buffer fills with both.
+  // Every engine write is held, and the write-backs of the families' nodes and counter blocks far
+  // longer, so that the buffer fills with both.
   task tree_wb_dirty_parent_in_evict();
+    int unsigned hold = 3000;
+    longint unsigned spread = cfg.pages() / 24 - cfg.pages() / 24 % 8;
     line_t lines[$];
     longint unsigned families[$];
     bit stop = 0;
     // Limit from the walks and launch attempts the specification allows ahead at this depth, each
-    // walk at the memory model's worst latency plus the 500-cycle engine write hold
-    set_tree_limit("tree_wb_dirty_parent_in_evict", 0, 500);
+    // walk at the memory model's worst latency plus the 500-cycle engine write hold and the longer
+    // hold of the families' lines
+    set_tree_limit("tree_wb_dirty_parent_in_evict", 0, 500 + hold);
     env.protect();
     for (int family = 0; family < 24; family++) begin
-      families.push_back(64'(family) * (cfg.pages() / 24) + 64'(8 * family));
+      families.push_back(64'(family) * spread + 64'(8 * family));
       family_lines(lines, families[family], 8, 1);
     end
     write_all(lines, 32);
     env.mem.engine_write_extra = 500;
+    foreach (families[f]) begin
+      env.mem.line_write_extra[cfg.path_line(1, families[f])] = hold;
+      for (int c = 0; c < 8; c++)
+        env.mem.line_write_extra[cfg.path_line(0, families[f] + 64'(c))] = hold;
+    end
+    parents_dirtied = 0;
+    parents_left = 0;
+    children_after = 0;
     fork
       sample_evictions(families, stop);
       begin
-        for (int round = 0; round < 4; round++) begin
+        for (int round = 0; round < 2; round++) begin
           random_traffic(400, lines, 80, 32, 0);
           pressure(cfg.pages() / 48 + 64'(round * 700), 300);
+          env.wait_idle();
 
-          // Counter blocks in the sets of the level-1 nodes and of their first children
-          for (int k = 0; k < 6; k++) begin
-            foreach (families[f]) begin
-              set_write(cfg.path_line(1, families[f]), cfg.pages() / 2, 8 * round + k);
-              set_write(cfg.path_line(0, families[f]), cfg.pages() / 2, 8 * round + k);
-            end
-          end
+          // Node and children of each family pushed out through their own sets
+          foreach (families[f]) parent_and_children(families[f], 2 * round);
         end
         env.wait_idle();
         stop = 1;
       end
     join
     env.mem.engine_write_extra = 0;
+    env.mem.line_write_extra.delete();
+    $display(
+        "tree_wb_dirty_parent_in_evict: %0d level-1 nodes made dirty by a child's walk, %0d of them pushed out, %0d with a second child after them",
+        parents_dirtied, parents_left, children_after);
     $display(
         "tree_wb_dirty_parent_in_evict: level-1 node in the eviction buffer in %0d samples, with a child there too in %0d, %0d node and child writes outstanding together",
         node_evict_samples, evict_meetings, env.mem.family_overlaps);
