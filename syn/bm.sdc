@@ -83,7 +83,7 @@ set handoff_ports(600) {
   s_axi_arprot_i s_axi_arqos_i s_axi_arsize_i s_axi_arvalid_i s_axi_awaddr_i s_axi_awburst_i
   s_axi_awcache_i s_axi_awid_i s_axi_awlen_i s_axi_awlock_i s_axi_awprot_i s_axi_awqos_i
   s_axi_awsize_i s_axi_awvalid_i s_axi_bready_i s_axi_rready_i s_axi_wdata_i s_axi_wlast_i
-  s_axi_wstrb_i s_axi_wvalid_i seq_ctrl_busy_i seq_ctrl_busy_o tree_ctrl_busy_i tree_ctrl_busy_o
+  s_axi_wstrb_i s_axi_wvalid_i seq_ctrl_busy_i seq_ctrl_busy_o
 }
 set handoff_ports(700) {
   ctrl_mac_zeroize_i ctrl_pad_zeroize_i ctrl_zeroize_i ctrl_zeroize_o seq_trk_block_page_i
@@ -95,7 +95,7 @@ set handoff_ports(750) {
 }
 set handoff_ports(800) {
   cache_mem_aw_valid_o ctr_trk_rsp_i ctr_trk_rsp_o ctr_trk_valid_i ctr_trk_valid_o
-  eng_mem_aw_valid_i seq_mem_aw_valid_o tree_mem_aw_valid_o
+  eng_mem_aw_valid_i seq_mem_aw_valid_o tree_ctrl_busy_i tree_ctrl_busy_o tree_mem_aw_valid_o
 }
 set handoff_ports(850) {
   cache_cli_req_ready_o cache_ctr_req_ready_i cache_seq_req_ready_i cache_tree_req_ready_i
@@ -108,8 +108,7 @@ set handoff_ports(900) {
   trk_ctr_req_o trk_mac_tag_valid_i trk_mac_tag_valid_o trk_mem_pass_rready_i trk_mem_pass_rready_o
 }
 set handoff_ports(950) {
-  eng_ctrl_idle_i eng_ctrl_idle_o trk_mac_open_valid_i trk_mac_open_valid_o trk_mem_aw_i
-  trk_mem_aw_o
+  trk_mac_open_valid_i trk_mac_open_valid_o trk_mem_aw_i trk_mem_aw_o
 }
 set handoff_ports(1000) {
   cache_cli_rsp_o cache_cli_rsp_valid_o cache_ctr_rsp_i cache_ctr_rsp_valid_i cache_mem_ar_valid_o
@@ -124,9 +123,9 @@ set handoff_ports(1100) {
   seq_mac_tag_valid_i seq_mac_tag_valid_o
 }
 set handoff_ports(1150) {
-  mac_chk_mask_ready_i mac_chk_mask_ready_o mac_chk_result_slot_o mac_seq_result_slot_i
-  mac_trk_result_slot_i pad_rsp_valid_o pad_seq_valid_i pad_trk_valid_i seq_mac_mask_valid_i
-  seq_mac_mask_valid_o trk_ctr_valid_i trk_ctr_valid_o
+  eng_ctrl_idle_i eng_ctrl_idle_o mac_chk_mask_ready_i mac_chk_mask_ready_o mac_chk_result_slot_o
+  mac_seq_result_slot_i mac_trk_result_slot_i pad_rsp_valid_o pad_seq_valid_i pad_trk_valid_i
+  seq_mac_mask_valid_i seq_mac_mask_valid_o trk_ctr_valid_i trk_ctr_valid_o
 }
 set handoff_ports(1200) {
   cache_ctrl_fault_valid_o cache_tree_held_i cache_tree_held_o mac_trk_gen_rsp_i mac_trk_gen_rsp_o
