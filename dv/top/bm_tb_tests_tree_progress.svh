@@ -610,10 +610,48 @@
     check_no_fault(name);
   endtask
 
+  // Line of a page from a cursor on, outside the subtree of a top-level node, whose counter block
+  // shares the six low address bits of a block. The page's tree path and the line's MAC line stay
+  // out of the set of a node to keep where the region has such a page.
+  longint unsigned sibling_cursor;
+
+  function line_t sibling_push_line(line_t block, line_t node, line_t top);
+    longint unsigned offset = 64'(block - cfg.path_line(0, 0)) % 64;
+    line_t keep[$] = '{node};
+    for (int strict = 1; strict >= 0; strict--) begin
+      for (longint unsigned n = 0; n < cfg.pages() / 64; n++) begin
+        longint unsigned page = (sibling_cursor - sibling_cursor % 64 + offset) % cfg.pages();
+        bit clear = 1;
+        sibling_cursor = (page + 64) % cfg.pages();
+        if (cfg.path_line(int'(cfg.depth()) - 1, page) == top) continue;
+        for (int k = 1; k < int'(cfg.depth()) && strict; k++)
+          if (set_taken(cfg.path_line(k, page), keep)) clear = 0;
+        if (!clear) continue;
+        for (int m = 0; m < 8; m++) begin
+          line_t line = cfg.page_line(page, 8 * m + m);
+          if (!strict || !set_taken(cfg.mac_line(line), keep)) return line;
+        end
+      end
+    end
+    return cfg.page_line(cfg.pages() / 2 + offset, 0);
+  endfunction
+
+  // Full writes of such lines, one at a time, until the block has left the chip
+  task push_sibling(line_t block, line_t node, line_t top, int unsigned tries, output bit left);
+    left = 0;
+    for (int k = 0; k < int'(tries) && !left; k++) begin
+      int unsigned waited = 0;
+      send(write_line(sibling_push_line(block, node, top), any_id()), 32);
+      while (waited++ < 400 && on_chip_any(block)) env.wait_cycles(1);
+      left = !on_chip_any(block);
+    end
+  endtask
+
   // P3. Eight dirty siblings under level-1 node N1 leave together, with N1 and N2 off chip and
   // their sets full of dirty lines. The first walk reads and writes the path up to the lowest
   // ancestor on chip and inserts N1, and the other seven patch N1. Node reads and node writes on the path must each stay at or below
-  // D - 1 in total, (D - 1) / 8 per block, while N1 stays on chip between the walks.
+  // D - 1 in total, (D - 1) / 8 per block, while N1 stays on chip between the walks. The writes
+  // that push the siblings out go to another top-level subtree and keep out of N1's set.
   task tree_progress_siblings();
     string name = "tree_progress_siblings";
     line_t lines[$];
@@ -644,6 +682,7 @@
       path.delete();
       family_lines(lines, family, 8, 1);
       for (int k = 1; k < int'(cfg.depth()); k++) path.push_back(cfg.path_line(k, family));
+      sibling_cursor = cfg.pages() / 2;
 
       // The sets of N1 and N2 full of dirty MAC lines, so that their inserts need dirty victims,
       // then one write to each sibling
@@ -670,7 +709,8 @@
       fork
         begin
           bit left;
-          for (int p = 0; p < 8; p++) push_by_blocks(cfg.path_line(0, family + 64'(p)), 16, left);
+          for (int p = 0; p < 8; p++)
+            push_sibling(cfg.path_line(0, family + 64'(p)), path[0], path[$], 16, left);
           env.wait_idle();
           env.wait_engine_quiet();
           stop = 1;
