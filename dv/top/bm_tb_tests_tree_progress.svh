@@ -880,6 +880,40 @@
     end
   endtask
 
+  // Pages whose MAC line of data line 8 * slot falls in N1's set, as mac_pages gives them, with
+  // their counter blocks and their nodes up to level 4 outside the sets to keep. Updates of their
+  // dirty counter blocks then leave no dirty line there for a round's read to push out ahead of
+  // its own walk request. The few top nodes of a deep tree cannot all keep out, so they are not
+  // checked, and pages that fail the check fill up the count where too few pass.
+  function void pin_pages(ref longint unsigned pages[$], input line_t target, input int count,
+                          input longint unsigned floor, input line_t keep[$]);
+    longint unsigned offset = 64'(target - line_of(cfg.meta_base)) % 64;
+    int levels = cfg.depth() < 5 ? int'(cfg.depth()) : 5;
+    pages.delete();
+    for (int strict = 1; strict >= 0; strict--) begin
+      longint unsigned page = floor - floor % 8 + offset / 8;
+      while (pages.size() < count && page < cfg.pages()) begin
+        bit clear = 1;
+        for (int k = 0; k < levels; k++) if (set_taken(cfg.path_line(k, page), keep)) clear = 0;
+        if (clear == strict) pages.push_back(page);
+        page += 8;
+      end
+    end
+  endfunction
+
+  // Clean MAC lines read into N1's set until none of its ways is dirty. The sibling's verify walk
+  // keeps N1 only in a clean way, and it was seen to drop N1 with two of the four ways dirty.
+  task clean_node_set(line_t node, longint unsigned pages[$]);
+    foreach (pages[i]) begin
+      line_t line = mac_push_line(pages[i], node);
+      if (dirty_ways(node) == 0) break;
+      if (on_chip_any(cfg.mac_line(line))) continue;
+      send(read_line(line, any_id()), 32);
+      env.wait_idle();
+      env.wait_engine_quiet(200);
+    end
+  endtask
+
   // P5. In the 4 KiB build the oldest verify request has its lowest ancestor N1 clean on chip,
   // and MAC-line misses, which start no walk, pour into N1's set while it is probed. It must
   // start within the bound and its walk must happen. Eight rounds, a new sibling each.
@@ -901,9 +935,10 @@
     join_none
     for (int p = 0; p < 8; p++) keep.push_back(cfg.path_line(0, family + 64'(p)));
     keep.push_back(node);
+    for (int p = 0; p < 2; p++) keep.push_back(cfg.mac_line(cfg.page_line(family + 64'(p), 0)));
     family_lines(lines, family, 8, 1);
     write_all(lines, 32);
-    mac_pages(pages, node, 24, family + 2048, keep);
+    pin_pages(pages, node, 24, family + 2048, keep);
 
     // Every sibling's counter block written back and off chip, N1 written back too
     push_out(cfg.pages() - cfg.pages() / 4);
@@ -921,6 +956,7 @@
       bit sampling;
 
       // N1 back on chip, clean, through the verify walk of a sibling read
+      clean_node_set(node, pages);
       send(read_line(cfg.page_line(sibling, 9), any_id()));
       env.wait_idle();
       env.wait_engine_quiet(200);
