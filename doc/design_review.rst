@@ -858,5 +858,6 @@ issues.
        ``r12`` was not measured again under the wider insert rule.
      - low
      - The wider rule was taken back, because two tree tests lost the
-       sequences they build, so N2 holds again.
+       sequences they build, so N2 holds again, and the tree's rule 5 names
+       the pseudo-LRU way.
      - ``tree_wb_model_outstanding``, ``tree_progress_oldest_update``
