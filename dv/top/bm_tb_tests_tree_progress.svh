@@ -987,6 +987,7 @@
       env.wait_engine_quiet(200);
       if (clean_node && seen_oldest) rounds_reached++;
       if (first_read_since(block, start) < 0) no_walk++;
+      else if (first_read_since(block, start) - start > bound) late++;
       $display(
           "%s round %0d: N1 clean on chip %0d, read's verify request the oldest waiting %0d, block read %0d, %0d MAC writes into N1's set",
           name, round, clean_node, seen_oldest, first_read_since(block, start) >= 0, misses);
@@ -1001,6 +1002,9 @@
     evict_watch_on = 0;
     env.check(no_walk == 0, {name, ", walks happen"}, $sformatf(
               "%0d rounds without a read of the block", no_walk));
+    env.check(late == 0, {name, ", walks within bound"}, $sformatf(
+              "%0d rounds with the block read more than %0d cycles after the read was sent", late,
+              bound));
     read_all(lines);
     quiet_check(name);
     check_no_fault(name);
