@@ -304,6 +304,130 @@
     send(write_line(cfg.page_line(page, 17), any_id()), 32);
   endtask
 
+  // Sets of the configured build
+
+  function int unsigned set_of(line_t line);
+    int unsigned sets = tree_view != null && tree_view.sets() > 0 ? tree_view.sets() : 64;
+    return int'(64'(line) % 64'(sets));
+  endfunction
+
+  function bit in_sets(line_t line, line_t taken[$]);
+    foreach (taken[i]) if (set_of(taken[i]) == set_of(line)) return 1;
+    return 0;
+  endfunction
+
+  // Ways of a line's set by what they hold: MAC lines, dirty counter blocks and dirty nodes
+  function void set_ways(line_t line, output int unsigned macs, output int unsigned dirty_blocks,
+                         output int unsigned dirty_nodes);
+    macs = 0;
+    dirty_blocks = 0;
+    dirty_nodes = 0;
+    if (tree_view == null || tree_view.sets() == 0) return;
+    for (int w = 0; w < 4; w++) begin
+      bit dirty;
+      line_t held;
+      if (!tree_view.way_line(set_of(line), w, dirty, held)) continue;
+      if (cfg.is_mac_line(held)) macs++;
+      else if (dirty && cfg.is_ctr_line(held)) dirty_blocks++;
+      else if (dirty) dirty_nodes++;
+    end
+  endfunction
+
+  // A miss into the set pushes no update request out. The victim choice passes over counter
+  // blocks while the set holds a MAC line, so the set needs no dirty node, and a MAC line unless
+  // it has no dirty counter block either.
+  function bit fill_safe(line_t line);
+    int unsigned macs;
+    int unsigned dirty_blocks;
+    int unsigned dirty_nodes;
+    set_ways(line, macs, dirty_blocks, dirty_nodes);
+    return tree_view != null && tree_view.sets() > 0 && dirty_nodes == 0 &&
+        (dirty_blocks == 0 || macs > 0);
+  endfunction
+
+  // A line of a page from next_page on whose counter block or MAC line falls in the set of a
+  // target while the other of the two stays out of the sets to avoid. With mac_only the MAC line
+  // falls in the target's set and the counter block in a set where a miss is safe, so that the
+  // read pushes out no line that needs a walk. Pages from last on are not taken, and the search
+  // starts again at page 0. The other line always keeps out of the set of avoid[0], and out of
+  // the other sets to avoid and unsafe sets where the search finds such a page.
+  function line_t set_reader(line_t target, line_t avoid[$], longint unsigned last,
+                             ref longint unsigned next_page, input bit mac_only = 0);
+    bit spare = 0;
+    line_t second = '0;
+    for (int tries = 0; tries < 4096; tries++) begin
+      longint unsigned page = next_page;
+      line_t block = cfg.path_line(0, page);
+      next_page = page + 1 < last ? page + 1 : 0;
+      for (int j = 0; j < 64; j += 8) begin
+        line_t line = cfg.page_line(page, j);
+        line_t mac = cfg.mac_line(line);
+        line_t other;
+        if (set_of(block) == set_of(target) && !mac_only) other = mac;
+        else if (set_of(mac) == set_of(target)) other = block;
+        else continue;
+        if (set_of(other) == set_of(avoid[0])) continue;
+        if (!spare) second = line;
+        if (mac_only && !fill_safe(other)) continue;
+        if (!in_sets(other, avoid)) return line;
+        if (!spare) begin
+          spare  = 1;
+          second = line;
+        end
+      end
+    end
+    return second;
+  endfunction
+
+  function int unsigned requests_waiting();
+    int unsigned count = 0;
+    foreach (wait_now[r]) if (wait_now[r]) count++;
+    return count;
+  endfunction
+
+  // Until no walk request waits and the memory has no read and no write outstanding but the
+  // held ones, for 100 cycles in a row
+  task settle_walks(int unsigned limit = 20_000);
+    int unsigned quiet = 0;
+    int unsigned waited = 0;
+    while (quiet < 100 && waited++ < limit) begin
+      bit busy = requests_waiting() > 0 || env.mem.reads.size() > 0 || env.mem.aw_q.size() > 0;
+      foreach (env.mem.meta_wr_out[line])
+        if (env.mem.meta_wr_out[line] > 0 && !env.mem.hold_b_line.exists(line)) busy = 1;
+      quiet = busy ? 0 : quiet + 1;
+      env.wait_cycles(1);
+    end
+  endtask
+
+  // Clean reads whose MAC lines fall in the sets of the fills to come, until a miss into any of
+  // those sets is safe. The set of avoid[0] is left alone, and the reads keep their counter
+  // blocks out of every set to avoid where they can.
+  task prepare_sets(string name, line_t fills[$], line_t avoid[$], longint unsigned last,
+                    ref longint unsigned next_page);
+    int unsigned reads = 0;
+    int unsigned safe = 0;
+    line_t taken[$];
+    taken = {avoid, fills};
+    for (int round = 0; round < 8; round++) begin
+      int unsigned unsafe = 0;
+      foreach (fills[f]) begin
+        if (set_of(fills[f]) == set_of(avoid[0]) || fill_safe(fills[f])) continue;
+        unsafe++;
+        for (int k = 0; k < 2; k++) begin
+          send(read_line(set_reader(fills[f], taken, last, next_page, 1), any_id()), 32);
+          reads++;
+        end
+      end
+      if (unsafe == 0) break;
+      env.wait_idle();
+      settle_walks();
+    end
+    settle_walks();
+    foreach (fills[f]) if (fill_safe(fills[f])) safe++;
+    $display("%s: %0d clean reads, %0d of %0d fill sets safe, %0d requests waiting", name, reads,
+             safe, fills.size(), requests_waiting());
+  endtask
+
   // P1. The oldest waiting request is the update of dirty counter block c (verify = 0) or a read
   // whose counter block is off chip (verify = 1). Every slot is held while it waits: three
   // blocker update walks whose level-1 node Bs are held, and the verify walk of a fill whose
@@ -393,12 +517,34 @@
       running = holding >= 3;
     end
     holder = holder_pages[0];
+
+    // For the read, the sets that the held fill and the read will miss into are prepared while
+    // the fourth slot is free, so that no miss there pushes out a dirty counter block or node. Its
+    // update request would wait from before the read and be older than it.
+    if (verify) begin
+      line_t fills[$];
+      line_t avoid[$];
+      longint unsigned next_page = 0;
+      fills.push_back(cfg.path_line(0, holder));
+      fills.push_back(cfg.mac_line(cfg.page_line(holder, 17)));
+      fills.push_back(block);
+      fills.push_back(cfg.mac_line(cfg.page_line(family + 64'(chosen), 0)));
+      avoid.push_back(node);
+      for (int p = 0; p < 8; p++)
+        if (on_chip_dirty(cfg.path_line(0, family + 64'(p))))
+          avoid.push_back(cfg.path_line(0, family + 64'(p)));
+      prepare_sets(name, fills, avoid, holder - holder % 64 - 64, next_page);
+    end
     held_fill(holder);
     while (waited++ < 5000 && !read_out(cfg.path_line(0, holder))) env.wait_cycles(1);
     $display("%s: held fill of page %0d reads its block %0d after %0d cycles, block on chip %0d",
              name, holder, read_out(cfg.path_line(0, holder)), waited,
              on_chip_any(cfg.path_line(0, holder)));
     if (verify) begin
+      $display(
+          "%s: before the read %0d requests waiting, sets of its block and MAC line safe %0d %0d",
+          name, requests_waiting(), fill_safe(block),
+          fill_safe(cfg.mac_line(cfg.page_line(family + 64'(chosen), 0))));
       send(read_line(cfg.page_line(family + 64'(chosen), 0), any_id()), 32);
       waited = 0;
       while (waited++ < 2000 && waiting_requester(block, 0) < 0) env.wait_cycles(1);
