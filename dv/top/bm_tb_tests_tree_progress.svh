@@ -1142,35 +1142,110 @@
     check_no_fault(name);
   endtask
 
+  // Pages from next_page on whose MAC line of data line 8k falls in the set of sibling k's counter
+  // block for every k, with their own counter blocks outside the sets to keep
+  function void mac_row_pages(ref longint unsigned pages[$], input longint unsigned family,
+                              input int count, input line_t keep[$],
+                              ref longint unsigned next_page);
+    pages.delete();
+    for (int tries = 0; tries < 100_000 && pages.size() < count; tries++) begin
+      longint unsigned page = next_page++;
+      bit fits = !in_sets(cfg.path_line(0, page), keep);
+      for (int k = 0; k < 8 && fits; k++)
+        if (set_of(cfg.mac_line(cfg.page_line(page, 8 * k)))
+            != set_of(cfg.path_line(0, family + 64'(k))))
+          fits = 0;
+      if (fits) pages.push_back(page);
+    end
+  endfunction
+
+  // Full writes of slot k of the row pages, one at a time, until sibling k's counter block has
+  // left the chip. The row pages' counter blocks are on chip, so each write misses only on its
+  // MAC line and needs no walk. The MAC-line reads are held until the sibling has left, so that
+  // every fill keeps its way and the next one must take another.
+  task push_by_macs(longint unsigned family, int k, longint unsigned rows[$], output bit left);
+    line_t block = cfg.path_line(0, family + 64'(k));
+    line_t held[$];
+    left = !on_chip_any(block);
+    foreach (rows[w]) begin
+      line_t line = cfg.page_line(rows[w], 8 * k + 1 + w % 7);
+      line_t mac = cfg.mac_line(line);
+      int unsigned waited = 0;
+      if (left) break;
+      if (on_chip_any(mac)) continue;
+      env.mem.hold_r_line[mac] = 1;
+      held.push_back(mac);
+      send(write_line(line, any_id()), 32);
+      while (waited++ < 300 && on_chip_any(block) && !read_out(mac)) env.wait_cycles(1);
+      env.wait_cycles(20);
+      left = !on_chip_any(block);
+    end
+    foreach (held[i]) env.mem.hold_r_line.delete(held[i]);
+  endtask
+
   // Eight dirty sibling counter blocks fill the eviction buffer while the B of the first walk's
   // level-1 node write is held, and more misses with dirty victims queue behind them. The buffer
   // must be seen full with seven siblings or more in it. The hold ends once all eight have been
   // seen there together, or after 20,000 cycles.
+  //
+  // The first sibling that leaves waits for no walk, but every later one does, and once one waits
+  // the reservation lets only three more walks start. The counter-block misses of far writes then
+  // stop, and their dirty blocks take the entries, before every sibling is out. We therefore push
+  // the siblings with held MAC-line misses of row pages whose counter blocks stay on chip, which
+  // need no walk, and take N1 off chip first, so that the first walk rebuilds it and writes it.
   task tree_progress_full_buffer();
     string name = "tree_progress_full_buffer";
     longint unsigned family = family_at(cfg.pages() / 8 + 64'(8 * 333));
     line_t node = cfg.path_line(1, family);
     line_t lines[$];
+    line_t keep[$];
+    longint unsigned rows[$];
+    longint unsigned next_page = 0;
     int unsigned most = 0;
     int unsigned full = 0;
     int unsigned waited = 0;
+    int unsigned siblings_dirty = 0;
+    int unsigned rows_on_chip = 0;
     env.protect();
     set_tree_limit(name, 0, 20_000);
     family_lines(lines, family, 8, 2);
+    keep.push_back(node);
+    for (int p = 0; p < 8; p++) keep.push_back(cfg.path_line(0, family + 64'(p)));
+    foreach (lines[i]) keep.push_back(cfg.mac_line(lines[i]));
+
+    // Row pages' counter blocks on chip, each bringing one MAC line into one sibling's set
+    mac_row_pages(rows, family, 8, keep, next_page);
+    foreach (rows[w]) send(write_line(cfg.page_line(rows[w], 8 * (w % 8)), any_id()), 32);
+    env.wait_idle();
     write_all(lines, 32);
+
+    // N1 off chip by clean reads into its set
+    for (int round = 0; round < 4 && on_chip_any(node); round++) begin
+      line_t taken[$];
+      taken = keep;
+      foreach (rows[w]) taken.push_back(cfg.path_line(0, rows[w]));
+      for (int k = 0; k < 4; k++) begin
+        line_t line = set_reader(node, taken, family - family % 64 - 64, next_page);
+        send(read_line(line, any_id()), 32);
+      end
+      env.wait_idle();
+    end
+    env.wait_engine_quiet();
+    for (int p = 0; p < 8; p++)
+      if (on_chip_dirty(cfg.path_line(0, family + 64'(p)))) siblings_dirty++;
+    foreach (rows[w]) if (on_chip_any(cfg.path_line(0, rows[w]))) rows_on_chip++;
+    $display(
+        "%s: N1 on chip %0d, %0d of 8 siblings dirty on chip, %0d of %0d row pages' counter blocks on chip",
+        name, on_chip_any(node), siblings_dirty, rows_on_chip, rows.size());
+
     env.mem.hold_b_line[node] = 1;
     fork
       begin
         for (int p = 0; p < 8; p++) begin
-          fork
-            automatic int sibling = p;
-            begin
-              bit left;
-              push_by_blocks(cfg.path_line(0, family + 64'(sibling)), 12, left);
-            end
-          join_none
+          bit left;
+          push_by_macs(family, p, rows, left);
+          if (!left) push_by_blocks(cfg.path_line(0, family + 64'(p)), 12, left);
         end
-        wait fork;
         pressure(cfg.pages() / 2 + 64'(37), 200);
       end
       begin
