@@ -44,13 +44,21 @@ if ! nice -n 10 gatesyn --top "$unit" "${params[@]}" "${lib_args[@]}" "${dont_us
 fi
 grep -F '[FLOW-040]' "$synth_dir/$unit.log" || true
 
+# laypnr's tree builder spends up to a tenth of the period on skew on purpose. In the request
+# tracker that put every register about 150 ps behind a balanced tree, and each input then needed
+# that much more hold padding, so the tracker's tree is held to 60 ps of skew.
+flow_vars=()
+if [[ $unit == bm_req_tracker ]]; then
+  flow_vars+=("CTS_ARGS=-sink_clustering_enable -repair_clock_nets -max_skew 60")
+fi
+
 # Stock flow on the router binary, resets timed from placement on. The flow's make must not
 # inherit the jobs, -k or variables of a calling make (make pnr PNR_JOBS=4), which break its order.
 set +e
 env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES nice -n 10 make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
   DESIGN_NAME="$unit" WORK_HOME="$(realpath "$out_dir")/flow" \
   SYNTH_NETLIST_FILES="$(realpath "$synth_dir/$unit.v")" \
-  OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES="$cores" BM_TIME_RESET=1 \
+  OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES="$cores" BM_TIME_RESET=1 "${flow_vars[@]}" \
   >"$out_dir/flow.log" 2>&1
 status=$?
 set -e
