@@ -65,6 +65,10 @@ set wire_early 0
 # block's ports as stated, and rounded to 50 ps. Pass-through units whose logic is a gate or two
 # (the glue and the shares) were held to their own delay plus 100 ps for their port buffers, so
 # a chain that is short of time is never charged to them.
+# The walk offers between the metadata cache and the tree engine (the preferences, the offer,
+# its ready and the pass-back) were set from the slacks of both units' layouts instead. Hold
+# repair puts up to 250 ps of buffers behind an input that feeds a register under a deep clock
+# tree, which a synthesis estimate does not see, so a late input costs more than its logic.
 # Nets not listed take the default. Both ends of a net are listed under the same time, and the
 # border check (syn/budget_check.py) fails where they are not.
 set handoff_default 1450
@@ -126,12 +130,14 @@ set handoff_ports(1100) {
 set handoff_ports(1150) {
   mac_chk_mask_ready_i mac_chk_mask_ready_o mac_chk_result_slot_o mac_seq_result_slot_i
   mac_trk_result_slot_i pad_rsp_valid_o pad_seq_valid_i pad_trk_valid_i seq_mac_mask_valid_i
-  seq_mac_mask_valid_o trk_ctr_valid_i trk_ctr_valid_o
+  seq_mac_mask_valid_o tree_cache_update_prefer_i tree_cache_update_prefer_o trk_ctr_valid_i
+  trk_ctr_valid_o
 }
 set handoff_ports(1200) {
   cache_ctrl_fault_valid_o cache_tree_held_i cache_tree_held_o mac_trk_gen_rsp_i mac_trk_gen_rsp_o
   mac_trk_gen_valid_i mac_trk_gen_valid_o seq_ctrl_fault_valid_o seq_mac_gen_valid_i
-  seq_mac_gen_valid_o src_ctrl_fault_valid_i tree_ctrl_fault_valid_o trk_ctrl_fault_valid_o
+  seq_mac_gen_valid_o src_ctrl_fault_valid_i tree_cache_verify_prefer_valid_i
+  tree_cache_verify_prefer_valid_o tree_ctrl_fault_valid_o trk_ctrl_fault_valid_o
   trk_mac_mask_valid_i trk_mac_mask_valid_o
 }
 set handoff_ports(1250) {
@@ -154,10 +160,8 @@ set handoff_ports(1350) {
   mem_eng_r_valid_o mem_eng_w_ready_o mem_seq_r_i mem_seq_r_index_i mem_seq_r_valid_i
   mem_seq_w_ready_i mem_tree_r_i mem_tree_r_valid_i mem_tree_w_ready_i seq_cache_req_valid_o
   seq_mac_tag_i seq_mac_tag_o seq_pad_valid_i seq_pad_valid_o tree_cache_fill_valid_i
-  tree_cache_fill_valid_o tree_cache_req_valid_o tree_cache_update_prefer_i
-  tree_cache_update_prefer_o tree_cache_verify_prefer_valid_i tree_cache_verify_prefer_valid_o
-  trk_cache_req_valid_o trk_mac_tag_i trk_mac_tag_o trk_mem_w_valid_i trk_mem_w_valid_o
-  trk_pad_valid_i trk_pad_valid_o
+  tree_cache_fill_valid_o tree_cache_req_valid_o trk_cache_req_valid_o trk_mac_tag_i trk_mac_tag_o
+  trk_mem_w_valid_i trk_mem_w_valid_o trk_pad_valid_i trk_pad_valid_o
 }
 set handoff_ports(1400) {
   cache_tree_update_wait_line_i cache_tree_update_wait_line_o chk_mac_tag_valid_i
@@ -195,30 +199,30 @@ set handoff_ports(1700) {
   seq_trk_ovf_ready_i seq_trk_ovf_ready_o trk_mac_gen_beat_i trk_mac_gen_beat_o
 }
 set handoff_ports(1750) {
-  cache_mem_ar_o eng_mem_ar_i mac_seq_gen_ready_i mac_seq_gen_ready_o mem_cache_aw_ready_i
-  mem_eng_aw_ready_o mem_seq_aw_ready_i mem_tree_aw_ready_i seq_mem_ar_o seq_pad_req_i seq_pad_req_o
-  tree_mem_ar_o trk_pad_req_i trk_pad_req_o unit_ctrl_busy_i unit_ctrl_busy_o
+  cache_mem_ar_o cache_tree_update_entry_i cache_tree_update_entry_o eng_mem_ar_i
+  mac_seq_gen_ready_i mac_seq_gen_ready_o mem_cache_aw_ready_i mem_eng_aw_ready_o mem_seq_aw_ready_i
+  mem_tree_aw_ready_i seq_mem_ar_o seq_pad_req_i seq_pad_req_o tree_mem_ar_o trk_pad_req_i
+  trk_pad_req_o unit_ctrl_busy_i unit_ctrl_busy_o
 }
 set handoff_ports(1800) {
-  cache_tree_update_entry_i cache_tree_update_entry_o gen_mac_beat_valid_i gen_mac_beat_valid_o
+  cache_tree_update_valid_i cache_tree_update_valid_o gen_mac_beat_valid_i gen_mac_beat_valid_o
   mem_cache_ar_ready_i mem_eng_ar_ready_o mem_seq_ar_ready_i mem_tree_ar_ready_i pad_seq_ready_i
   pad_seq_ready_o pad_trk_ready_i pad_trk_ready_o trk_ctrl_decrypted_lines_i
   trk_ctrl_decrypted_lines_o
 }
 set handoff_ports(1850) {
-  cache_mem_aw_o cache_tree_update_valid_i cache_tree_update_valid_o cache_tree_verify_line_i
-  cache_tree_verify_line_o eng_mem_aw_i seq_mem_aw_o tree_mac_gen_beat_i tree_mac_gen_beat_o
-  tree_mem_aw_o
+  cache_mem_aw_o cache_tree_verify_line_i cache_tree_verify_line_o eng_mem_aw_i seq_mem_aw_o
+  tree_mac_gen_beat_i tree_mac_gen_beat_o tree_mem_aw_o
 }
 set handoff_ports(1900) {
-  cache_mem_w_o cache_tree_fill_ready_i cache_tree_fill_ready_o eng_mem_w_i seq_mem_w_o
-  tree_cache_fill_i tree_cache_fill_o tree_mem_w_o
+  cache_mem_w_o cache_tree_fill_ready_i cache_tree_fill_ready_o cache_tree_update_line_i
+  cache_tree_update_line_o eng_mem_w_i seq_mem_w_o tree_cache_fill_i tree_cache_fill_o tree_mem_w_o
 }
 set handoff_ports(1950) {
-  cache_tree_update_line_i cache_tree_update_line_o chk_mac_mask_i chk_mac_mask_o
+  cache_tree_update_level_i cache_tree_update_level_o chk_mac_mask_i chk_mac_mask_o
 }
 set handoff_ports(2050) {
-  cache_tree_update_level_i cache_tree_update_level_o req_pad_req_i req_pad_req_o
+  req_pad_req_i req_pad_req_o
 }
 set handoff_ports(2150) {
   gen_mac_beat_i gen_mac_beat_o
@@ -230,11 +234,11 @@ set handoff_ports(2350) {
   tree_cache_update_ready_i tree_cache_update_ready_o
 }
 set handoff_ports(2400) {
-  tree_cache_verify_ready_i tree_cache_verify_ready_o
+  tree_cache_update_pass_i tree_cache_update_pass_o tree_cache_verify_ready_i
+  tree_cache_verify_ready_o
 }
 set handoff_ports(2450) {
-  tree_cache_update_pass_i tree_cache_update_pass_o tree_cache_verify_pass_i
-  tree_cache_verify_pass_o
+  tree_cache_verify_pass_i tree_cache_verify_pass_o
 }
 
 proc set_port_budget {ports handoff_time} {
