@@ -78,16 +78,16 @@ set handoff_ports(550) {
   cfg_i ctrl_cfg_o ctrl_fail_i
 }
 set handoff_ports(600) {
-  cache_ctrl_idle_i cache_ctrl_idle_o ctr_ctrl_busy_i ctr_ctrl_busy_o ctrl_flush_i ctrl_flush_o
-  ctrl_trk_wipe_i ctrl_trk_wipe_o fail_i key_enc_i key_mac_i key_valid_i m_axi_arready_i
-  m_axi_awready_i m_axi_bid_i m_axi_bresp_i m_axi_bvalid_i m_axi_rdata_i m_axi_rid_i m_axi_rlast_i
-  m_axi_rresp_i m_axi_rvalid_i m_axi_wready_i mem_ctrl_eng_idle_i mem_ctrl_eng_idle_o
-  mem_trk_ar_shown_i mem_trk_ar_shown_o paddr_i penable_i pprot_i psel_i pstrb_i pwdata_i pwrite_i
-  s_axi_araddr_i s_axi_arburst_i s_axi_arcache_i s_axi_arid_i s_axi_arlen_i s_axi_arlock_i
-  s_axi_arprot_i s_axi_arqos_i s_axi_arsize_i s_axi_arvalid_i s_axi_awaddr_i s_axi_awburst_i
-  s_axi_awcache_i s_axi_awid_i s_axi_awlen_i s_axi_awlock_i s_axi_awprot_i s_axi_awqos_i
-  s_axi_awsize_i s_axi_awvalid_i s_axi_bready_i s_axi_rready_i s_axi_wdata_i s_axi_wlast_i
-  s_axi_wstrb_i s_axi_wvalid_i seq_ctrl_busy_i seq_ctrl_busy_o
+  ctr_ctrl_busy_i ctr_ctrl_busy_o ctrl_flush_i ctrl_flush_o ctrl_trk_wipe_i ctrl_trk_wipe_o fail_i
+  key_enc_i key_mac_i key_valid_i m_axi_arready_i m_axi_awready_i m_axi_bid_i m_axi_bresp_i
+  m_axi_bvalid_i m_axi_rdata_i m_axi_rid_i m_axi_rlast_i m_axi_rresp_i m_axi_rvalid_i m_axi_wready_i
+  mem_ctrl_eng_idle_i mem_ctrl_eng_idle_o mem_trk_ar_shown_i mem_trk_ar_shown_o paddr_i penable_i
+  pprot_i psel_i pstrb_i pwdata_i pwrite_i s_axi_araddr_i s_axi_arburst_i s_axi_arcache_i
+  s_axi_arid_i s_axi_arlen_i s_axi_arlock_i s_axi_arprot_i s_axi_arqos_i s_axi_arsize_i
+  s_axi_arvalid_i s_axi_awaddr_i s_axi_awburst_i s_axi_awcache_i s_axi_awid_i s_axi_awlen_i
+  s_axi_awlock_i s_axi_awprot_i s_axi_awqos_i s_axi_awsize_i s_axi_awvalid_i s_axi_bready_i
+  s_axi_rready_i s_axi_wdata_i s_axi_wlast_i s_axi_wstrb_i s_axi_wvalid_i seq_ctrl_busy_i
+  seq_ctrl_busy_o
 }
 set handoff_ports(700) {
   ctrl_mac_zeroize_i ctrl_pad_zeroize_i ctrl_zeroize_i ctrl_zeroize_o seq_trk_block_page_i
@@ -98,8 +98,9 @@ set handoff_ports(750) {
   trk_mem_aw_valid_i trk_mem_aw_valid_o
 }
 set handoff_ports(800) {
-  cache_mem_aw_valid_o ctr_trk_rsp_i ctr_trk_rsp_o ctr_trk_valid_i ctr_trk_valid_o
-  eng_mem_aw_valid_i seq_mem_aw_valid_o tree_ctrl_busy_i tree_ctrl_busy_o tree_mem_aw_valid_o
+  cache_ctrl_idle_i cache_ctrl_idle_o cache_mem_aw_valid_o ctr_trk_rsp_i ctr_trk_rsp_o
+  ctr_trk_valid_i ctr_trk_valid_o eng_mem_aw_valid_i seq_mem_aw_valid_o tree_ctrl_busy_i
+  tree_ctrl_busy_o tree_mem_aw_valid_o
 }
 set handoff_ports(850) {
   cache_cli_req_ready_o cache_ctr_req_ready_i cache_seq_req_ready_i cache_tree_req_ready_i
