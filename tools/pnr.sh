@@ -45,10 +45,11 @@ fi
 grep -F '[FLOW-040]' "$synth_dir/$unit.log" || true
 
 # laypnr's tree builder spends up to a tenth of the period on skew on purpose. In the request
-# tracker that put every register about 150 ps behind a balanced tree, and each input then needed
-# that much more hold padding, so the tracker's tree is held to 60 ps of skew.
+# tracker, the tree engine and the metadata cache that put registers up to 150 ps behind a
+# balanced tree, and each input then needed that much more hold padding, so their trees are held
+# to 60 ps of skew.
 flow_vars=()
-if [[ $unit == bm_req_tracker ]]; then
+if [[ $unit == bm_req_tracker || $unit == bm_tree_engine || $unit == bm_meta_cache ]]; then
   flow_vars+=("CTS_ARGS=-sink_clustering_enable -repair_clock_nets -max_skew 60")
 fi
 
