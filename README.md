@@ -12,12 +12,10 @@ This is not yet release 1.0. Every feature of the specification is built, and
 the latency, idle and AES-duty targets are met. Sequential reads reach the
 80% target when they start from a cache full of other pages' clean metadata,
 but not from one full of other pages' dirty metadata. Under port budgets that
-now add up across every unit border, nine of the twelve units meet 2,777 ps
-(360 MHz) at both corners in their layouts, and the request tracker, the
-metadata cache and the tree engine miss at the slow corner. Six runs of the
-tree progress tests do not yet bring about the case they aim at, and the
-whole-tracker ordering proof is bounded, not unbounded. The known-issues list
-at the end gives each miss with its figure.
+add up across every unit border, all twelve units meet 2,777 ps (360 MHz) at
+both corners in their layouts. The whole-tracker ordering proof is bounded,
+not unbounded. The known-issues list at the end gives each miss with its
+figure.
 
 ```
             APB4      key port   fail_i        irq_o
@@ -117,7 +115,7 @@ from 80 to 140 cycles (110 on average).
 | sequential reads, share of the upstream peak from the first AR to the last RLAST, with the stream's MAC lines and counter blocks fetched as it runs | at least 80% | 81.9% to 82.6% from a cache full of other pages' clean metadata (three seeds); 74.8% to 78.3% from one full of other pages' dirty metadata (eight seeds, missed) | `make test` (`throughput_cold_spread`, `throughput_cold`) |
 | enables outside control after 16 idle cycles | none | none of the 25 watched enables (the clock gates of the nine units outside control and every RAM enable), after protected traffic, after a re-encryption and in bypass | `make test` (`idle`) |
 | AES stage-enable duty at 25% random load | at most 35% | 24.7% | `make test` (`aes_duty`) |
-| 360 MHz at the ASAP7 slow corner | no negative slack | met at 2,777 ps by nine of the twelve units laid out alone, at the slow and the fast corner, setup and hold; missed at the slow corner by the request tracker (-5 ps), the metadata cache (-82 ps) and the tree engine (-108 ps) (see Layout) | `make pnr` |
+| 360 MHz at the ASAP7 slow corner | no negative slack | met at 2,777 ps by all twelve units laid out alone, at the slow and the fast corner, setup and hold (see Layout) | `make pnr` |
 
 The cold stream reads 8,192 lines (512 KiB, four times what a cache full of
 MAC lines covers) in address order with eight IDs, and the memory returns
@@ -262,25 +260,28 @@ allowances and the arrival of the clock at the same time at every unit's
 The request tracker is laid out and proved at 8 read trackers, which the
 requirements allow for a block past 40,000 cells, because the equivalence
 checker gave no answer on the flat netlist of the 32-tracker build. Every
-other unit is at its default size. The rows come from `make pnr-<unit>` with
-`PNR_CORES=3` or 4, one or two units at a time, at the final code (the memory
-port, counter manager and shares at a commit whose sources and port times
-they share with it).
+other unit is at its default size. The layouts of the request tracker, the
+tree engine and the metadata cache hold the skew of their clock tree to 60 ps
+(see `tools/README.rst`). Without that bound the tree builder placed their
+registers up to 150 ps later than a balanced tree, and every input then
+carried that much more hold padding. The rows come from `make pnr-<unit>`
+with `PNR_CORES=3` or 4, one to three units at a time, each at a commit whose
+sources, port times and layout settings it shares with the final code.
 
 | Unit | Cells | Area (um2) | Utilisation | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | WC tree (ps) | BC tree (ps) | Router DRC | Routed nets | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| control | 5,940 | 820 | 49.1% | +216 | +31 | +383 | +31 | 80 to 98 | 50 to 63 | 0 | 6,578 of 6,578 | proved |
+| control | 5,647 | 807 | 48.3% | +195 | +27 | +386 | +29 | 72 to 93 | 45 to 59 | 0 | 6,285 of 6,285 | proved |
 | counter manager | 15,222 | 1,959 | 43.7% | +57 | +43 | +267 | +38 | 159 to 179 | 86 to 97 | 0 | 15,527 of 15,527 | proved |
 | memory port | 12,818 | 1,695 | 46.6% | +62 | +33 | +181 | +32 | 155 to 175 | 84 to 96 | 0 | 13,915 of 13,915 | proved |
 | sequencer | 30,446 | 3,667 | 53.3% | +137 | +45 | +368 | +36 | 174 to 196 | 94 to 109 | 0 | 31,170 of 31,170 | proved |
 | pad share | 429 | 36 | 11.3% | +38 | +76 | +97 | +37 | 0 | 0 | 0 | 634 of 634 | proved |
 | MAC share | 2,353 | 213 | 8.8% | +9 | +55 | +57 | +29 | 63 to 73 | 33 to 39 | 0 | 3,470 of 3,470 | proved |
-| glue | 62 | 5 | 9.3% | +28 | +58 | +92 | +21 | 18 to 21 | 9 to 11 | 0 | 83 of 83 | proved |
+| glue | 63 | 5 | 9.4% | +31 | +56 | +93 | +21 | 17 to 20 | 9 to 10 | 0 | 84 of 84 | proved |
 | pad engine | 37,206 | 4,919 | 42.3% | +335 | +71 | +423 | +33 | 190 to 213 | 104 to 118 | 0 | 37,439 of 37,439 | proved |
 | MAC engine | 75,377 | 10,293 | 44.0% | +87 | +50 | +421 | +25 | 230 to 264 | 122 to 151 | 0 | 76,054 of 76,054 | proved |
-| metadata cache | 65,910 | 14,961 | 44.1% | -82 | +53 | +111 | +27 | 248 to 280 | 130 to 159 | 0 | 67,583 of 67,583 | proved |
-| tree engine | 74,531 | 10,330 | 51.6% | -108 | +56 | +117 | +33 | 167 to 400 | 95 to 225 | 0 | 76,527 of 76,527 | proved |
-| request tracker (8 read trackers) | 136,661 | 19,056 | 51.1% | -5 | +59 | +192 | +25 | 217 to 494 | 121 to 273 | 0 | 138,633 of 138,633 | proved |
+| metadata cache | 65,259 | 14,823 | 43.7% | +10 | +73 | +117 | +26 | 229 to 262 | 122 to 148 | 0 | 66,932 of 66,932 | proved |
+| tree engine | 63,383 | 9,273 | 46.4% | +24 | +61 | +176 | +32 | 226 to 280 | 129 to 160 | 0 | 65,377 of 65,377 | proved |
+| request tracker (8 read trackers) | 118,436 | 17,538 | 47.0% | +61 | +61 | +186 | +21 | 283 to 332 | 159 to 191 | 0 | 120,430 of 120,430 | proved |
 
 Areas include the macros. The shares and the glue are pin-bound, so their
 die is sized for the pins and their utilisation is low. The pad share holds a
@@ -296,16 +297,12 @@ clocks after reset.
 
 ## Known issues
 
-- The metadata cache (-82 ps), the tree engine (-108 ps) and the request
-  tracker (-5 ps) miss 2,777 ps at the slow corner in their layouts, which
-  were the second attempt under the new port budgets. The cache's latest
-  path runs from the tree engine's preference of eviction entries through the
-  cache's choice of the next update walk back to the tree engine, and the
-  tree engine's from its node-read flags through five OR gates to its busy
-  output, which control expects at 600 ps. Registering the busy flag and the
-  preference would cost a cycle each in the walk launch and the idle count.
-  The tracker's path ends in seven hold buffers that the repair added because
-  its clock tree is up to 494 ps deep against the 80 ps hold handoff.
+- Every unit input may change 80 ps after the clock edge (the hold handoff),
+  while the units' clock trees are 17 to 332 ps deep at the slow corner, so
+  the hold repair pads nearly every input of the deep units (about 20,000
+  hold buffers in the request tracker). A hold handoff that counted the
+  driving unit's own shortest clock tree would remove most of them, but it
+  changes every unit's budget and was not tried.
 - `throughput_cold` reaches 74.8% to 78.3% of the upstream peak on its eight
   seeds against 80%, when the stream starts from a cache with about 150
   dirty lines of other pages. The downstream R channel is about 90% busy in
@@ -330,21 +327,7 @@ clocks after reset.
 - `fail_walk_wait` brings a walk request waiting through a quiet fail drain
   about on one round in 32 (seed 304 of its three seeds), and `random_hot`,
   written for the same case without a fail, never reached it.
-- Eight runs of the tree progress tests do not bring about the case they
-  aim at and are listed in `dv/known_failures.txt`. Two of them reached it
-  before writes read their MAC line ahead of the increment and the tracker's
-  border paths were retimed, which alter the cache contents the rounds build
-  on: `tree_progress_siblings` seed 161, where N1
-  leaves the cache and the node traffic of the 8 blocks is 5 reads and 6
-  writes against at most 4 each, and `tree_progress_pin` seed 169, which
-  reaches its case in 1 of 8 rounds against 4. In
-  `tree_progress_oldest_verify` seeds 157 to 160 another dirty line leaves
-  the cache shortly before the read under test and is older than it, in
-  `tree_progress_full_buffer` seed 173 (4 KiB cache) at most six of the eight
-  siblings are in the eviction buffer at once, and `tree_progress_pin` seed
-  170 reaches its case in 3 of 8 rounds against the test's 4. Data,
-  responses, tree consistency and the time bounds of those runs pass. The
-  sequences of review rows P5 and Q2 (an oldest request whose ancestor is
+- The sequences of review rows P5 and Q2 (an oldest request whose ancestor is
   dropped between its probes, and an oldest request taken back
   mid-attempt) are reached by no test and are guarded only by the tree
   progress checker.
@@ -359,9 +342,7 @@ clocks after reset.
   passes under its derived limit, but reads wait more than 20,000 cycles for
   their data although every walk request starts within 3,459 cycles, 25
   walks and 76 attempts. The wait lies outside the tree engine's walk wait
-  and its cause is not found. `tree_wb_dirty_parent_in_evict` at depth 8
-  (seed 107) has writes waiting just over 20,000 cycles under 500-cycle holds
-  of engine writes.
+  and its cause is not found.
 - `r12` (mixed traffic with cold pages, seed 23) gives a counter-hit p99 of
   7 cycles against its limit of 6. Counter-hit reads wait on the R channel
   behind same-ID reads whose walks wait. It gave 6 with the first build of
