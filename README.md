@@ -252,7 +252,9 @@ synchronizer in the glue, which must present it by 600 ps, and the units may
 assume it at 850 ps, with 250 ps for a route across the die. Most nets take
 the default handoff time of 1,450 ps. The others were set from the logic
 depth on both sides of each border and along chains of units that pass a
-signal straight through. `syn/budget_check.py`, which `make pnr-<unit>` runs
+signal straight through, and those of the walk offers between the metadata
+cache and the tree engine from the slacks of both units' layouts.
+`syn/budget_check.py`, which `make pnr-<unit>` runs
 first, fails where the two ends of a net carry different times. The wire
 allowances and the arrival of the clock at the same time at every unit's
 `clk_i` are assumptions, because the top level is never laid out.
