@@ -793,10 +793,10 @@ sent once it is offered on ``m_axi`` and everything not sent is withdrawn at
 the fail, STATUS.IDLE counts responses waiting for their ready and the wipe,
 and a verify walk's node insert could take any of three clean ways. A reviewer
 who had only the requirements and the documents worked cases through them.
-F1, F3 and F6 changed the specification. F5 does not hold, because the
-sequencer sends one line write at a time and its next AW follows the last W
-beat of the one before. The others are open and stand in the README's known
-issues.
+F1, F3, F4 and F6 changed the specification, F4 after a reading of the
+tracker's read path. F5 does not hold, because the sequencer sends one line
+write at a time and its next AW follows the last W beat of the one before.
+F2 and F7 keep the rules as they are.
 
 .. list-table::
    :header-rows: 1
@@ -837,9 +837,13 @@ issues.
        older read with the same ID is neither clearly "queued for the R
        channel" nor clearly not, so its answer in the fail state is open.
      - low
-     - Open. The scoreboard requires an error for a read whose first beat
-       comes more than two cycles after the fail interrupt.
-     - none yet
+     - The Errors section now states the rule at the ports: a read keeps
+       its response if its first beat is offered by the cycle after the
+       first fail cycle, gets SLVERR after three later beats ahead of it,
+       and may get either in between unless RREADY was high around the
+       fail. A read behind an older same-ID read that is still sending
+       therefore gets SLVERR.
+     - ``fail_r_window``
    * - F5
      - Four re-encryption slots could each have a line write with transfers
        after the first fail cycle, beyond the limit of 17 engine writes.

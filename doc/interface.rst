@@ -972,11 +972,18 @@ of that line returns either that write's data or an error, until the line is
 written again with a full write.
 
 In the fail state every request in flight gets exactly one response, once
-its downstream transactions have completed. A read that had passed its check
-and was queued for the R channel before the first fail cycle returns its data
-with OKAY. Every other region request in flight gets SLVERR with zero data,
-and every later region access gets SLVERR with zero data without a memory
-access.
+its downstream transactions have completed, and every beat of a read carries
+the same response. A protected read in flight keeps its own response (its
+data with OKAY when its check passes) if its first R beat is offered by the
+cycle after the first fail cycle. It gets SLVERR with zero data if three or
+more R beats are transferred from the first fail cycle on before its first
+beat is offered. A read between the two gets SLVERR if RREADY was high in the
+cycle before the first fail cycle and in the first fail cycle, and either
+response otherwise, because the answer is fixed where its burst enters the
+R pipeline. Every other protected access in flight gets SLVERR (with zero
+data for a read). A pass-through access in flight gets the memory's
+response, also a region access accepted in bypass mode before a fail. Every
+later region access gets SLVERR with zero data without a memory access.
 
 Performance
 -----------
