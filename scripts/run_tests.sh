@@ -6,6 +6,8 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build=$root/build/test
 sim_run=${SIM_RUN:?SIM_RUN names the simulator script}
 timeout_s=${TEST_TIMEOUT:-900}
+# The shared top-level Verilator build competes with the first runs for the cores
+build_timeout_s=${BUILD_TIMEOUT:-2400}
 max_jobs=${JOBS:-$(nproc)}
 [[ $max_jobs -ge 1 ]] 2>/dev/null || max_jobs=1
 cd "$root"
@@ -188,7 +190,8 @@ rm -rf "$status_dir"
 mkdir -p "$status_dir"
 
 run_job() {
-  local index=$1 log=${job_logs[$1]} needs=${job_needs[$1]} start status ok child=
+  local index=$1 log=${job_logs[$1]} needs=${job_needs[$1]} start status ok child= limit=$timeout_s
+  [[ -z ${job_ids[$1]} ]] && limit=$build_timeout_s
   trap 'kill $child 2>/dev/null' TERM
 
   if [[ -n $needs ]]; then
@@ -201,11 +204,11 @@ run_job() {
     status=1
   else
     # With exec, the child is timeout itself, which passes a TERM on to the job's process group
-    eval "exec timeout $timeout_s ${job_commands[$index]}" >"$log" 2>&1 &
+    eval "exec timeout $limit ${job_commands[$index]}" >"$log" 2>&1 &
     child=$!
     wait "$child"
     status=$?
-    [[ $status -eq 124 ]] && echo "FAIL timeout after $timeout_s s" >>"$log"
+    [[ $status -eq 124 ]] && echo "FAIL timeout after $limit s" >>"$log"
   fi
 
   # A build passes on its exit status alone
