@@ -1914,6 +1914,7 @@ class bm_tb_tests;
   `include "bm_tb_tests_stream.svh"
   `include "bm_tb_tests_cover.svh"
   `include "bm_tb_tests_port.svh"
+  `include "bm_tb_tests_cover2.svh"
   `include "bm_tb_tests_tag_refill.svh"
   `include "bm_tb_tests_random.svh"
 
@@ -1961,6 +1962,7 @@ class bm_tb_tests;
       "mac_fill_error": mac_fill_error();
       "dn_read_beat_error": dn_read_beat_error();
       "fail_unsent_requests": fail_unsent_requests();
+      "fail_read_behind_fill": fail_read_behind_fill();
       "idle_wipe": idle_wipe();
       "idle_b_held": idle_b_held();
       "tag_refill": tag_refill();
