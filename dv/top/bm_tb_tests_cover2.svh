@@ -132,3 +132,164 @@ task fail_read_behind_fill();
             delays.size() - 1
             ));
 endtask
+
+// Set of a metadata line in this build, from the low bits of its address as the cache view places it
+function longint unsigned meta_set(line_t line);
+  return 64'(line) % 64'(tree_view.sets());
+endfunction
+
+// A fresh data line whose MAC line falls in the given set, with its counter block outside it,
+// searched upward from a MAC line index
+function line_t mac_set_line(longint unsigned set, ref longint unsigned group);
+  line_t base = cfg.mac_line(cfg.region_line(0));
+  forever begin
+    line_t mac = base + 34'(group);
+    line_t data = cfg.data_line_of_mac(mac, 0);
+    group++;
+    if (meta_set(mac) == set && meta_set(cfg.ctr_line(data)) != set) return data;
+  end
+endfunction
+
+// A full write's counter block is on chip and clean while the other ways of its set wait for
+// held MAC-line fills. A second write then misses on a MAC line of that set, so its only victim
+// is the counter block. Landing between the increment's read and its write, that eviction makes
+// the write refetch the block, and the memory answers the refetch SLVERR. The second write is
+// sent from 8 cycles before the first to 23 after it, one offset an attempt. Whichever way it
+// lands, a write whose block read failed must get SLVERR and a type 3 fault and leave its line
+// alone, and a write whose block was not read again must get OKAY.
+task ctr_write_refill_error();
+  string name = "ctr_write_refill_error";
+  int unsigned attempts = 32;
+  longint unsigned group = 64'd65536;
+  line_t targets[$];
+  line_t lines[$];
+  line_t flushed[$];
+  int unsigned refused = 0;
+  int unsigned written = 0;
+  int unsigned skipped = 0;
+  int unsigned others_wrong = 0;
+  bit gone;
+  env.protect();
+
+  // Line 2 of every page keeps its minor in word 0, so the increment reads the block once
+  for (int k = 0; k < int'(attempts); k++) begin
+    line_t target = cfg.page_line(64'(200 + 3 * k), 2);
+    targets.push_back(target);
+    lines.push_back(target);
+    lines.push_back(target ^ 34'd1);
+    flushed.push_back(cfg.ctr_line(target));
+    flushed.push_back(cfg.mac_line(target));
+  end
+  write_all(lines);
+  refill_flush(flushed, 64'd4096, gone);
+  env.check(gone, {name, ", metadata flushed"}, $sformatf(
+            "counter blocks and MAC lines of %0d pages off chip", attempts));
+
+  foreach (targets[k]) begin
+    string round = $sformatf("%s attempt %0d", name, k);
+    int offset = k - 8;
+    line_t target = targets[k];
+    line_t block = cfg.ctr_line(target);
+    line_t mac = cfg.mac_line(target);
+    longint unsigned set = meta_set(block);
+    line_t fillers[$];
+    line_t fill_macs[$];
+    bm_tb_req first;
+    bit dirty;
+    bit held = 1;
+    bit block_read;
+    bit block_clean;
+    bit mac_on_chip;
+    line_data_t data;
+    longint start;
+
+    // Block and MAC line on chip, clean, from a read of the neighbour
+    send(read_line(target ^ 34'd1, 6'd1));
+    env.wait_idle();
+    env.wait_memory_quiet();
+    block_clean = tree_view.get_line(block, dirty, data) && !dirty;
+    mac_on_chip = tree_view.get_line(mac, dirty, data);
+    if (meta_set(mac) == set || !block_clean || !mac_on_chip) begin
+      skipped++;
+      continue;
+    end
+
+    // Three ways of the set taken by held MAC-line fills
+    for (int i = 0; i < 4; i++) begin
+      fillers.push_back(mac_set_line(set, group));
+      fill_macs.push_back(cfg.mac_line(fillers[i]));
+      env.mem.hold_r_line[fill_macs[i]] = 1;
+    end
+    env.sb.keep_log = 1;
+    env.sb.accepted_log.delete();
+    start = env.cycle;
+    for (int i = 0; i < 3; i++) env.master.send(write_line(fillers[i], 6'(8 + i)));
+    for (int waited = 0; waited < 3000; waited++) begin
+      held = 1;
+      for (int i = 0; i < 3; i++) if (first_fill(fill_macs[i], start) == null) held = 0;
+      if (held) break;
+      env.wait_cycles(1);
+    end
+    if (!held || !tree_view.get_line(block, dirty, data)) begin
+      skipped++;
+      env.mem.hold_r_line.delete();
+      env.wait_idle();
+      continue;
+    end
+
+    // The write and the miss that pushes its block out
+    env.mem.read_inject[block] = RESP_SLVERR;
+    env.sb.may_fail[target] = 1;
+    if (offset < 0) begin
+      env.master.send(write_line(fillers[3], 6'd12));
+      env.wait_cycles(-offset);
+      env.master.send(write_line(target, 6'd2));
+    end else begin
+      env.master.send(write_line(target, 6'd2));
+      env.wait_cycles(offset);
+      env.master.send(write_line(fillers[3], 6'd12));
+    end
+    env.wait_cycles(400);
+    env.mem.hold_r_line.delete();
+    env.wait_idle();
+    env.wait_memory_quiet();
+    env.sb.keep_log = 0;
+    env.sb.may_fail.delete();
+    block_read = !env.mem.read_inject.exists(block);
+    env.mem.read_inject.delete(block);
+
+    first = logged(1, target);
+    foreach (fillers[i]) begin
+      bm_tb_req q = logged(1, fillers[i]);
+      if (q == null || q.resp != RESP_OKAY) others_wrong++;
+    end
+    if (first == null) begin
+      env.check(0, {round, ", write"}, "not accepted");
+      continue;
+    end
+    if (first.resp == RESP_SLVERR) begin
+      refused++;
+      env.check(block_read, {round, ", refused after the block's read"}, $sformatf(
+                "%s, counter block %h read with SLVERR %0d", first.describe(), block, block_read));
+      expect_fault({round, ", fault"}, 3, -1);
+    end else begin
+      written++;
+      env.check(!block_read && first.resp == RESP_OKAY, {round, ", written"}, $sformatf(
+                "%s, counter block %h read with SLVERR %0d", first.describe(), block, block_read));
+    end
+  end
+
+  $display(
+      "%s: %0d writes refused after their counter block's refetch failed, %0d written, %0d attempts skipped",
+      name, refused, written, skipped);
+  env.check(others_wrong == 0, {name, ", other writes"}, $sformatf(
+            "%0d writes to the MAC lines of the set not answered OKAY", others_wrong));
+  env.check(skipped < attempts / 2 && refused > 0, {name, ", case reached"}, $sformatf(
+            "%0d of %0d attempts set up, %0d refused", attempts - skipped, attempts, refused));
+
+  // Older data where a write failed, then every line writes and reads again
+  read_all(lines);
+  write_all(lines);
+  read_all(lines);
+  check_no_fault(name);
+endtask
