@@ -1963,6 +1963,7 @@ class bm_tb_tests;
       "dn_read_beat_error": dn_read_beat_error();
       "fail_unsent_requests": fail_unsent_requests();
       "fail_read_behind_fill": fail_read_behind_fill();
+      "share_contention": share_contention();
       "ctr_write_refill_error": ctr_write_refill_error();
       "idle_wipe": idle_wipe();
       "idle_b_held": idle_b_held();

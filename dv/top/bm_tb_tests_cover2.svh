@@ -133,6 +133,165 @@ task fail_read_behind_fill();
             ));
 endtask
 
+// Engine address handshakes on m_axi, sampled in the middle of every cycle: the cycles of the
+// tree engine's and, by page, the first and last of the sequencer's
+bit share_watching;
+longint share_tree_cycles[$];
+longint share_seq_first[longint];
+longint share_seq_last[longint];
+
+task share_watch();
+  share_watching = 1;
+  share_tree_cycles.delete();
+  share_seq_first.delete();
+  share_seq_last.delete();
+  while (share_watching) begin
+    bit [ 7:0] ids  [$];
+    bit [39:0] addrs[$];
+    @(negedge env.up.clk);
+    #1;
+    if (env.dn.arvalid && env.dn.arready) begin
+      ids.push_back(env.dn.arid);
+      addrs.push_back(env.dn.araddr);
+    end
+    if (env.dn.awvalid && env.dn.awready) begin
+      ids.push_back(env.dn.awid);
+      addrs.push_back(env.dn.awaddr);
+    end
+    foreach (ids[k]) begin
+      longint page = longint'(line_of(addrs[k]) / 64);
+      if (!ids[k][7]) continue;
+      if (ids[k][6:4] == 3'd1) share_tree_cycles.push_back(env.cycle);
+      if (ids[k][6:4] == 3'd2) begin
+        if (!share_seq_first.exists(page)) share_seq_first[page] = env.cycle;
+        share_seq_last[page] = env.cycle;
+      end
+    end
+  end
+endtask
+
+task overflow_write(line_t line);
+  send(write_line(line, any_id()), 64);
+endtask
+
+// Re-encryptions of six pages under two kinds of traffic. For the first four, full-line reads
+// and writes at random over the whole region keep the tree engine walking, so that the
+// sequencer's new tags, the tracker's write tags and the tree engine's node tags compete for the
+// MAC engine's generation port. For the other two, reads of lines whose metadata is on chip
+// stream in beside the sequencer's line checks.
+task share_contention();
+  string name = "share_contention";
+  int pages[$] = '{90, 91, 92, 93, 94, 95};
+  int unsigned region_pages = 4;
+  int none[$];
+  int unsigned count = 1000;
+  line_t written[$];
+  line_t warm[$];
+  line_t hot[$];
+  line_t blocks[$];
+  int unsigned overlapped = 0;
+  string detail = "";
+  bit gone;
+  int quarter;
+  set_tree_limit(name);
+  reenc_protect();
+
+  // Every line of the pages, so that the sequencer checks 64 tags a page, and line 4 at
+  // minor 127
+  foreach (pages[p]) begin
+    for (int j = 0; j < 64; j++) written.push_back(page_line(pages[p], j));
+    hot.push_back(page_line(pages[p], 4));
+    blocks.push_back(cfg.ctr_line(hot[p]));
+  end
+  footprint(warm, 8, 8, 1, 100);
+  quick_memory();
+  write_all(written);
+  write_all(warm);
+  raise_minors(hot, 126);
+  foreach (hot[p])
+    env.check(counter_of(hot[p]) == {48'd0, 7'd127}, {name, ", minor 127"}, {
+              $sformatf("page %0d line 4 under ", pages[p]), counter_text(hot[p])});
+  default_latency();
+
+  // The counter blocks go out and come back clean, and an overflow leaves its block unchanged.
+  // The scoreboard checks a written-back block against the newest counters of its lines, which a
+  // dirty block pushed out during its page's re-encryption does not hold yet.
+  refill_flush(blocks, 64'd4096, gone);
+  env.check(gone, {name, ", counter blocks flushed"}, "the pages' counter blocks off chip");
+  read_all(hot);
+  read_all(warm);
+  env.wait_memory_quiet();
+  foreach (pages[p]) note_page(pages[p]);
+  fork
+    share_watch();
+  join_none
+
+  // Region traffic, three writes to a read, with an overflow early in every quarter
+  quarter = int'(count / region_pages);
+  for (int i = 0; i < int'(count); i++) begin
+    line_t line = cfg.region_line($urandom_range(32'(cfg.region_bytes() / 64) - 1));
+    if (i % quarter == quarter / 8) overflow_write(hot[i/quarter]);
+    send($urandom_range(3) != 0 ? write_line(line, any_id()) : read_line(line, any_id()), 64);
+  end
+  env.wait_idle(400_000);
+
+  // Reads of the warm lines, back to back, behind each of the other two overflows. A page
+  // takes thousands of cycles to re-encrypt, so the reads fall inside its window.
+  env.sb.keep_log = 1;
+  env.sb.accepted_log.delete();
+  for (int p = int'(region_pages); p < pages.size(); p++) begin
+    overflow_write(hot[p]);
+    for (int i = 0; i < 400; i++) send(read_line(warm[$urandom_range(warm.size()-1)], any_id()));
+    env.wait_idle(400_000);
+  end
+  env.wait_memory_quiet();
+  env.sb.keep_log = 0;
+
+  // Every page re-encrypted once, the first four with tree-engine transfers and the other two
+  // with warm reads accepted inside the window of their sequencer's transfers
+  share_watching  = 0;
+  foreach (pages[p]) begin
+    longint page = longint'(page_line(pages[p], 0) / 64);
+    int unsigned beside = 0;
+    check_rewrites(name, pages[p], 1, none);
+    if (!share_seq_first.exists(page)) begin
+      detail = {detail, $sformatf(" page %0d: no sequencer transfer;", pages[p])};
+      continue;
+    end
+    if (p < int'(region_pages)) begin
+      foreach (share_tree_cycles[i])
+      if (share_tree_cycles[i] >= share_seq_first[page] && share_tree_cycles[i] <= share_seq_last[page])
+        beside++;
+    end else begin
+      foreach (env.sb.accepted_log[i])
+      if (!env.sb.accepted_log[i].write && env.sb.accepted_log[i].accept_cycle >= share_seq_first[page]
+          && env.sb.accepted_log[i].accept_cycle <= share_seq_last[page])
+        beside++;
+    end
+    detail = {
+      detail,
+      $sformatf(
+          " page %0d: %0d %s in cycles %0d to %0d;",
+          pages[p],
+          beside,
+          p < int'(region_pages) ? "tree-engine transfers" : "warm reads",
+          share_seq_first[page],
+          share_seq_last[page]
+      )
+    };
+    if (beside > 0) overlapped++;
+  end
+  $display("%s:%s", name, detail);
+  env.check(
+      overlapped == pages.size(), {name, ", traffic beside re-encryption"}, $sformatf(
+      "%0d of %0d re-encryptions had their traffic inside their window", overlapped, pages.size()));
+
+  read_all(written);
+  read_all(warm);
+  check_no_fault(name);
+  quiet_check({name, " end"});
+endtask
+
 // Set of a metadata line in this build, from the low bits of its address as the cache view places it
 function longint unsigned meta_set(line_t line);
   return 64'(line) % 64'(tree_view.sets());
