@@ -367,22 +367,22 @@ clocks after reset.
   update walks are checked at one tree level only, and `INSERT_AFTER_B` and
   `HIGHEST_FIRST` give no counterexample at the sizes that finish within
   five minutes (`model/README.rst`).
-- Coverage: the checker cover points `c_write_error` of the counter manager
-  and `c_tag_collision` and `c_all_sources_waiting` of the MAC share are hit
-  in their unit testbenches but not at the top level, `c_queue_full` of the
-  MAC share and `c_node_room_full` of the tree engine are hit nowhere, and
-  `c_pinned_set` of the cache is hit at the top level but not in the tree
-  engine's testbench with the real cache. The first needs a
-  counter block evicted between the counter manager's read and its write
-  and then a failed refill, which no test arranges. No top-level run brought
-  three MAC-share sources or two tag streams together, and none has shown
-  them unreachable. A tree-engine testbench phase whose cache holds node
-  answers back while walks keep reading nodes would reach the last. The
-  memory port's `c_fail_drops_read` (a protected read dropped at the fail
-  before `m_axi` shows it) is hit in no Verilator run, its
-  `c_fail_refuses_aw` only at the top level, and the sequencer's
-  `c_aw_taken_in_zeroize` only in its unit testbench and in the simulator
-  run of `fail_reenc_aw`, which is not among the Verilator runs.
+- Coverage: three checker cover points are hit by no top-level run. The MAC
+  share's `c_tag_collision` needs the tracker's and the sequencer's tags in
+  the same cycle, and they arrived 1 to 5 cycles apart in every run watched.
+  Its `c_queue_full` needs six queued lines, and at most four were seen. The
+  tree engine's `c_node_room_full` needs 16 open node requests, and the cache
+  stopped taking requests at two to five. These figures come from a monitor
+  outside the project, on `tree_depth`, `random_region`, `tree_write_stream`
+  and the cover tests, so they cannot be repeated from it, and no one has
+  shown the covers unreachable from the RTL. `c_pinned_set` of the cache is
+  hit at the top level but not in the tree engine's testbench with the real
+  cache.
+- The scoreboard's counter-block check expects a page's new major as soon as
+  the page's re-encryption starts, while the specification lets a dirty
+  counter block of that page reach memory with its old values during the
+  re-encryption. `share_contention` cleans the blocks first, so such a
+  write-back is checked by no test.
 - The wire allowances of the port budgets (150 ps between units, 250 ps for
   the reset) and the arrival of the clock at every unit's `clk_i` at one time
   are not measured, because the top level is never laid out.
