@@ -16,6 +16,16 @@ typedef enum int {
   REQ_FAILED
 } req_class_e;
 
+// How the fail state judges a protected read in flight at the first fail cycle
+typedef enum int {
+  READ_FAIL_NONE,
+  READ_FAIL_KEEP,
+  READ_FAIL_EITHER,
+  READ_FAIL_READY,
+  READ_FAIL_BEHIND,
+  READ_FAIL_LATER
+} read_fail_e;
+
 typedef enum int {
   SHAPE_FULL,
   SHAPE_BEATS,
@@ -332,7 +342,10 @@ class bm_tb_req;
   bit dn_error;
   bit merge_error;
   bit overflow;
-  bit late_fail;
+  longint first_offer = -1;
+  longint offer_transfers;
+  read_fail_e fail_verdict;
+  bit [1:0] first_resp;
 
   function string describe();
     return $sformatf(

@@ -113,6 +113,8 @@ class bm_tb_env;
       last_accept = cycle;
     end
     if (up.wvalid && up.wready) sb.up_w(up.wdata, up.wstrb, up.wlast);
+    sb.sample_fail_input(keys.vif.fail);
+    sb.sample_r_channel(up.rvalid, up.rready, up.rid[5:0]);
     if (up.rvalid && up.rready) sb.up_r(up.rid[5:0], up.rdata, up.rresp, up.rlast);
     if (up.bvalid && up.bready) sb.up_b(up.bid[5:0], up.bresp);
   endfunction

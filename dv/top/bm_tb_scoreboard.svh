@@ -53,13 +53,31 @@ class bm_tb_scoreboard;
 
   // Expected errors that the tests announce. Region requests may fail while fail_possible is set,
   // reads and writes of must_fail lines must fail, and once the fail interrupt has been seen every
-  // region response that starts later must be an error. A write to a may_fail line either fails
-  // whole or is written, and we only learn which from whether it reaches memory.
+  // region write answered later must be an error. A write to a may_fail line either fails whole
+  // or is written, and we only learn which from whether it reaches memory.
   bit fail_possible;
   bit must_fail[line_t];
   bit may_fail[line_t];
   longint fail_irq_cycle = -1;
   int unsigned fail_margin = 2;
+
+  // First fail cycle, from fail_i, or from the interrupt for a fail raised inside the block. The
+  // interrupt follows the first fail cycle by two registers.
+  longint fail_first = -1;
+  bit fail_from_input;
+  bit fail_input_high;
+  int unsigned fail_input_delay = 3;
+  int unsigned fail_irq_delay = 2;
+
+  // Upstream R channel around the fail: RREADY and the transfers before each cycle, kept for a
+  // short stretch because the interrupt names the first fail cycle only afterwards
+  bit r_ready_seen[longint];
+  longint r_transfers_before[longint];
+  longint r_transfers;
+  bit fail_window_known;
+  bit fail_ready_before;
+  bit fail_ready_at;
+  longint fail_transfers_at;
 
   // Accepted requests, kept while a test asks for them
   bit keep_log;
@@ -111,6 +129,7 @@ class bm_tb_scoreboard;
   endfunction
 
   function void update_mode(longint now);
+    if (fail_first >= 0 && now > fail_first) enter_fail();
     if (switch_after >= 0 && now > switch_after) begin
       switch_after = -1;
       if (mode_next == MODE_PROTECTED && mode != MODE_PROTECTED) begin
@@ -131,14 +150,65 @@ class bm_tb_scoreboard;
     end
   endfunction
 
+  // Reads in flight are judged by their first beat's offer once the first fail cycle is known.
+  // Without it, as for a fail found inside the block before the test reports the interrupt, every
+  // request in flight may fail.
   function void enter_fail();
+    if (fail_first < 0 && fail_irq_cycle >= 0) fail_first = fail_irq_cycle - longint'(fail_irq_delay);
     if (mode == MODE_FAIL) return;
     mode = MODE_FAIL;
     switch_after = -1;
     for (int id = 0; id < 64; id++) begin
-      for (int i = 0; i < rd_q[id].size(); i++) rd_q[id][i].error_ok = 1;
+      if (fail_first < 0) for (int i = 0; i < rd_q[id].size(); i++) rd_q[id][i].error_ok = 1;
       for (int i = 0; i < wr_q[id].size(); i++) wr_q[id][i].error_ok = 1;
     end
+  endfunction
+
+  // fail_i first sampled high at the edge that ends cycle t makes t + 3 the first fail cycle
+  function void sample_fail_input(bit fail_in);
+    if (fail_in && !fail_input_high && fail_first < 0) begin
+      fail_first = cycle + longint'(fail_input_delay);
+      fail_from_input = 1;
+    end
+    fail_input_high = fail_in;
+  endfunction
+
+  // The first offer of each read's first beat, the transfers before it, and RREADY around the
+  // first fail cycle
+  function void sample_r_channel(bit valid, bit ready, bit [5:0] id);
+    r_ready_seen[cycle] = ready;
+    r_transfers_before[cycle] = r_transfers;
+    r_ready_seen.delete(cycle - 64);
+    r_transfers_before.delete(cycle - 64);
+    if (valid && rd_q[id].size() > 0) begin
+      bm_tb_req q = rd_q[id][0];
+      if (q.beats_seen == 0 && q.first_offer < 0) begin
+        q.first_offer = cycle;
+        q.offer_transfers = r_transfers;
+      end
+    end
+    if (valid && ready) r_transfers++;
+    if (fail_first >= 0 && !fail_window_known && cycle >= fail_first) begin
+      fail_window_known = 1;
+      fail_ready_before = r_ready_seen.exists(fail_first - 1) && r_ready_seen[fail_first-1];
+      fail_ready_at = r_ready_seen.exists(fail_first) && r_ready_seen[fail_first];
+      fail_transfers_at = r_transfers_before.exists(fail_first) ?
+          r_transfers_before[fail_first] : r_transfers;
+    end
+  endfunction
+
+  // A protected read in flight keeps its own response if its first beat is offered by the cycle
+  // after the first fail cycle, and gets SLVERR if three beats went ahead of it from the first
+  // fail cycle on. In between, RREADY high in the first fail cycle and the one before decides for
+  // SLVERR, and otherwise either response is right.
+  function read_fail_e judge_fail(bm_tb_req q);
+    if (fail_first < 0 || !fail_window_known) return READ_FAIL_NONE;
+    if (q.accept_cycle > fail_first) return READ_FAIL_LATER;
+    if (q.first_offer < 0) q.first_offer = cycle;
+    if (q.first_offer <= fail_first + 1) return READ_FAIL_KEEP;
+    if (q.offer_transfers - fail_transfers_at >= 3) return READ_FAIL_BEHIND;
+    if (fail_ready_before && fail_ready_at) return READ_FAIL_READY;
+    return READ_FAIL_EITHER;
   endfunction
 
   function void sync_from_memory();
@@ -165,6 +235,12 @@ class bm_tb_scoreboard;
     sync_pending = 1;
     fail_possible = 0;
     fail_irq_cycle = -1;
+    fail_first = -1;
+    fail_from_input = 0;
+    fail_input_high = 0;
+    fail_window_known = 0;
+    r_ready_seen.delete();
+    r_transfers_before.delete();
     must_fail.delete();
     may_fail.delete();
     entry_child.delete();
@@ -367,6 +443,11 @@ class bm_tb_scoreboard;
       last_beat = cycle;
       beat_count++;
     end
+    if (q.beats_seen == 0) q.first_resp = resp;
+    else if (q.cls != REQ_PASS && resp != q.first_resp)
+      fail($sformatf(
+           "beat %0d resp %0d, first beat resp %0d for %s", q.beats_seen, resp, q.first_resp,
+           q.describe()));
     check_read_beat(q, data, resp);
     if (last != (q.beats_seen == int'(q.len)))
       fail($sformatf("RLAST %0d on beat %0d of %s", last, q.beats_seen, q.describe()));
@@ -416,8 +497,13 @@ class bm_tb_scoreboard;
         expected = q.snapshot[line_of(a)][128*a[5:4]+:128];
       end
       default: begin
+        if (q.beats_seen == 0) q.fail_verdict = judge_fail(q);
         if (q.inject_resp != RESP_OKAY) begin
-          if (resp != q.inject_resp && !q.error_ok)
+          if (fail_requires_error(q) && resp != RESP_SLVERR)
+            fail($sformatf("resp %0d, expected SLVERR at the fail (%s) for %s", resp,
+                           q.fail_verdict.name(), q.describe()));
+          else if (resp != q.inject_resp && !q.error_ok && !(q.fail_verdict == READ_FAIL_EITHER &&
+                                                               resp == RESP_SLVERR))
             fail($sformatf("resp %0d, memory answered %0d for %s", resp, q.inject_resp, q.describe()
                  ));
           if (resp != RESP_OKAY && data != 0)
@@ -433,9 +519,11 @@ class bm_tb_scoreboard;
           error_required = v.bad && v.bad_from >= 0 && q.accept_cycle > v.bad_from;
           error_allowed  = v.bad;
         end
-        if (q.beats_seen == 0 && late_for_fail()) q.late_fail = 1;
-        error_required |= q.must_error || q.late_fail;
-        error_allowed |= q.error_ok;
+        error_required |= q.must_error || fail_requires_error(q);
+        error_allowed |= q.error_ok || q.fail_verdict == READ_FAIL_EITHER;
+        if (fail_requires_error(q) && resp != RESP_SLVERR && resp != RESP_OKAY)
+          fail($sformatf("resp %0d, expected SLVERR at the fail (%s) for %s", resp,
+                         q.fail_verdict.name(), q.describe()));
         expected = (v == null) ? '0 : v.content[128*a[5:4]+:128];
       end
     endcase
@@ -448,7 +536,7 @@ class bm_tb_scoreboard;
       return;
     end
     if (error_required) begin
-      fail($sformatf("OKAY, expected an error for %s", q.describe()));
+      fail($sformatf("OKAY, expected an error (%s) for %s", q.fail_verdict.name(), q.describe()));
       return;
     end
     data_checks++;
@@ -465,6 +553,10 @@ class bm_tb_scoreboard;
            lanes,
            q.describe()
            ));
+  endfunction
+
+  function bit fail_requires_error(bm_tb_req q);
+    return q.fail_verdict inside {READ_FAIL_READY, READ_FAIL_BEHIND, READ_FAIL_LATER};
   endfunction
 
   function bit late_for_fail();
