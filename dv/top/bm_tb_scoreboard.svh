@@ -64,7 +64,6 @@ class bm_tb_scoreboard;
   // First fail cycle, from fail_i, or from the interrupt for a fail raised inside the block. The
   // interrupt follows the first fail cycle by two registers.
   longint fail_first = -1;
-  bit fail_from_input;
   bit fail_input_high;
   int unsigned fail_input_delay = 3;
   int unsigned fail_irq_delay = 2;
@@ -154,7 +153,8 @@ class bm_tb_scoreboard;
   // Without it, as for a fail found inside the block before the test reports the interrupt, every
   // request in flight may fail.
   function void enter_fail();
-    if (fail_first < 0 && fail_irq_cycle >= 0) fail_first = fail_irq_cycle - longint'(fail_irq_delay);
+    if (fail_first < 0 && fail_irq_cycle >= 0)
+      fail_first = fail_irq_cycle - longint'(fail_irq_delay);
     if (mode == MODE_FAIL) return;
     mode = MODE_FAIL;
     switch_after = -1;
@@ -168,7 +168,6 @@ class bm_tb_scoreboard;
   function void sample_fail_input(bit fail_in);
     if (fail_in && !fail_input_high && fail_first < 0) begin
       fail_first = cycle + longint'(fail_input_delay);
-      fail_from_input = 1;
     end
     fail_input_high = fail_in;
   endfunction
@@ -192,8 +191,8 @@ class bm_tb_scoreboard;
       fail_window_known = 1;
       fail_ready_before = r_ready_seen.exists(fail_first - 1) && r_ready_seen[fail_first-1];
       fail_ready_at = r_ready_seen.exists(fail_first) && r_ready_seen[fail_first];
-      fail_transfers_at = r_transfers_before.exists(fail_first) ?
-          r_transfers_before[fail_first] : r_transfers;
+      fail_transfers_at = r_transfers_before.exists(fail_first) ? r_transfers_before[fail_first] :
+          r_transfers;
     end
   endfunction
 
@@ -236,7 +235,6 @@ class bm_tb_scoreboard;
     fail_possible = 0;
     fail_irq_cycle = -1;
     fail_first = -1;
-    fail_from_input = 0;
     fail_input_high = 0;
     fail_window_known = 0;
     r_ready_seen.delete();
@@ -446,8 +444,12 @@ class bm_tb_scoreboard;
     if (q.beats_seen == 0) q.first_resp = resp;
     else if (q.cls != REQ_PASS && resp != q.first_resp)
       fail($sformatf(
-           "beat %0d resp %0d, first beat resp %0d for %s", q.beats_seen, resp, q.first_resp,
-           q.describe()));
+           "beat %0d resp %0d, first beat resp %0d for %s",
+           q.beats_seen,
+           resp,
+           q.first_resp,
+           q.describe()
+           ));
     check_read_beat(q, data, resp);
     if (last != (q.beats_seen == int'(q.len)))
       fail($sformatf("RLAST %0d on beat %0d of %s", last, q.beats_seen, q.describe()));
@@ -500,8 +502,12 @@ class bm_tb_scoreboard;
         if (q.beats_seen == 0) q.fail_verdict = judge_fail(q);
         if (q.inject_resp != RESP_OKAY) begin
           if (fail_requires_error(q) && resp != RESP_SLVERR)
-            fail($sformatf("resp %0d, expected SLVERR at the fail (%s) for %s", resp,
-                           q.fail_verdict.name(), q.describe()));
+            fail($sformatf(
+                 "resp %0d, expected SLVERR at the fail (%s) for %s",
+                 resp,
+                 q.fail_verdict.name(),
+                 q.describe()
+                 ));
           else if (resp != q.inject_resp && !q.error_ok && !(q.fail_verdict == READ_FAIL_EITHER &&
                                                                resp == RESP_SLVERR))
             fail($sformatf("resp %0d, memory answered %0d for %s", resp, q.inject_resp, q.describe()
@@ -522,8 +528,12 @@ class bm_tb_scoreboard;
         error_required |= q.must_error || fail_requires_error(q);
         error_allowed |= q.error_ok || q.fail_verdict == READ_FAIL_EITHER;
         if (fail_requires_error(q) && resp != RESP_SLVERR && resp != RESP_OKAY)
-          fail($sformatf("resp %0d, expected SLVERR at the fail (%s) for %s", resp,
-                         q.fail_verdict.name(), q.describe()));
+          fail($sformatf(
+               "resp %0d, expected SLVERR at the fail (%s) for %s",
+               resp,
+               q.fail_verdict.name(),
+               q.describe()
+               ));
         expected = (v == null) ? '0 : v.content[128*a[5:4]+:128];
       end
     endcase
