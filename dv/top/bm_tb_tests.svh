@@ -1916,6 +1916,7 @@ class bm_tb_tests;
   `include "bm_tb_tests_port.svh"
   `include "bm_tb_tests_tag_refill.svh"
   `include "bm_tb_tests_random.svh"
+  `include "bm_tb_tests_fail_r.svh"
 
   task run(string name);
     int unsigned log2;
@@ -2026,6 +2027,7 @@ class bm_tb_tests;
       "fail_reenc_aw": fail_reenc_aw();
       "random_hot": random_hot();
       "fail_walk_wait": fail_walk_wait();
+      "fail_r_window": fail_r_window();
       default: env.check(0, "test name", $sformatf("unknown test %s", name));
     endcase
     env.wait_idle();
