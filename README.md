@@ -322,10 +322,15 @@ clocks after reset.
   loads outside control (the fault registers of the tracker, cache and tree
   engine, the fall of the tracker's page-busy flag, the MAC share's unlock)
   do not count as activity.
-- The specification does not say whether a read that passed its check before
-  the fail but waits behind an older read with the same ID counts as queued
-  for the R channel (review row F4). The scoreboard requires an error for a
-  read whose first beat comes more than two cycles after the fail interrupt.
+- The scoreboard judges reads in flight at the fail by the specification's
+  rule, but writes as before: a protected write answered within about four
+  cycles of the fail interrupt may still get OKAY. For a fail raised inside
+  the block (a tag mismatch or a fatal fault) it takes the first fail cycle
+  from the interrupt, two cycles late, so reads first offered in those
+  cycles may get either response, and most fail tests allow SLVERR on every
+  region request. Only `fail_r_window` checks reads that must keep OKAY. With
+  RREADY high the block never first offers a read two cycles after the first
+  fail cycle, so no run tells that cycle apart from the one before.
 - `fail_walk_wait` brings a walk request waiting through a quiet fail drain
   about on one round in 32 (seed 304 of its three seeds), and `random_hot`,
   written for the same case without a fail, never reached it.
