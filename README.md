@@ -324,7 +324,8 @@ clocks after reset.
   do not count as activity.
 - The scoreboard judges reads in flight at the fail by the specification's
   rule, but writes as before: a protected write answered within about four
-  cycles of the fail interrupt may still get OKAY. For a fail raised inside
+  cycles of the fail interrupt may still get OKAY, so a B first offered in
+  or just after the first fail cycle is not held to SLVERR. For a fail raised inside
   the block (a tag mismatch or a fatal fault) it takes the first fail cycle
   from the interrupt, two cycles late, so reads first offered in those
   cycles may get either response, and most fail tests allow SLVERR on every
