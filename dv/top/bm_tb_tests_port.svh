@@ -109,11 +109,12 @@ function bit port_write_offered_by(bm_tb_req q, longint last);
   return 0;
 endfunction
 
-// Start of the B bound of a write in flight at the fail: the first fail cycle, the response to
-// its own downstream read or write if that was offered by then, or the B of the write before it
-// with the same ID
+// Start of the B bound of a write in flight at the fail: the first fail cycle, its last W beat,
+// the response to its own downstream read or write if that was offered by then, or the B of the
+// write before it with the same ID. The downstream write's B is known only while port_watch runs.
 function longint port_b_base(bm_tb_req q, longint fail_cycle);
   longint base = fail_cycle;
+  if (q.data_done && q.data_cycle > base) base = q.data_cycle;
   if (q.dn_matched && q.dn_offer <= fail_cycle && q.dn_last > base) base = q.dn_last;
   if (port_write_offered_by(q, fail_cycle) && port_dn_b_cycle.exists(q.seq)) begin
     if (port_dn_b_cycle[q.seq] > base) base = port_dn_b_cycle[q.seq];

@@ -363,13 +363,7 @@
       in_flight++;
       own_writes += q.dn_b_seen;
       bound = q.dn_b_seen ? answer_bound : longint'(FAIL_ANSWER_LIMIT);
-      base = first_fail_cycle();
-      if (q.data_done && q.data_cycle > base) base = q.data_cycle;
-      if (q.dn_matched && q.dn_offer <= first_fail_cycle() && q.dn_last > base) base = q.dn_last;
-      foreach (env.sb.accepted_log[j]) begin
-        bm_tb_req w = env.sb.accepted_log[j];
-        if (w.write && w.id == q.id && w.seq < q.seq && w.done_cycle > base) base = w.done_cycle;
-      end
+      base = port_b_base(q, first_fail_cycle());
       answered = q.done_cycle >= q.accept_cycle ? q.done_cycle - base : -1;
       if (answered > slowest_b) slowest_b = answered;
       if (answered < 0 || answered > bound) begin
