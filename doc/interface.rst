@@ -981,11 +981,11 @@ beat is offered. A read between the two gets SLVERR if RREADY was high in the
 cycle before the first fail cycle and in the first fail cycle, and either
 response otherwise, because the answer is fixed where its burst enters the
 R pipeline. Every other protected access in flight gets SLVERR (with zero
-data for a read), except a write whose B was offered before the first
-fail cycle, which keeps it because AXI holds an offered response until its
-handshake. A pass-through access in flight gets the memory's
-response, also a region access accepted in bypass mode before a fail. Every
-later region access gets SLVERR with zero data without a memory access.
+data for a read), except a write whose B is offered by the cycle after the
+first fail cycle, which keeps its response. A pass-through access in flight
+gets the memory's response, also a region access accepted in bypass mode
+before a fail. Every later region access gets SLVERR with zero data without a
+memory access.
 
 Performance
 -----------
