@@ -116,6 +116,7 @@ class bm_tb_env;
     sb.sample_fail_input(keys.vif.fail);
     sb.sample_r_channel(up.rvalid, up.rready, up.rid[5:0]);
     if (up.rvalid && up.rready) sb.up_r(up.rid[5:0], up.rdata, up.rresp, up.rlast);
+    sb.sample_b_channel(up.bvalid, up.bid[5:0]);
     if (up.bvalid && up.bready) sb.up_b(up.bid[5:0], up.bresp);
   endfunction
 
@@ -171,6 +172,12 @@ class bm_tb_env;
         sb.tag_checks, sb.ctr_checks, sb.entry_checks);
     $display("summary: %0d memory reads, %0d memory writes, %0d cycles", mem.reads_total,
              mem.writes_total, cycle);
+    if (sb.fail_writes_kept + sb.fail_writes_refused > 0)
+      $display(
+          "summary: %0d protected writes in flight at fail_i kept their response, %0d refused",
+          sb.fail_writes_kept,
+          sb.fail_writes_refused
+      );
     if (sb.errors == 0) $display("PASS scoreboard");
     else $error("FAIL scoreboard: %0d mismatches", sb.errors);
     if (mem.errors == 0) $display("PASS memory protocol");

@@ -52,9 +52,9 @@ class bm_tb_scoreboard;
   int unsigned entry_checks;
 
   // Expected errors that the tests announce. Region requests may fail while fail_possible is set,
-  // reads and writes of must_fail lines must fail, and once the fail interrupt has been seen every
-  // region write answered later must be an error. A write to a may_fail line either fails whole
-  // or is written, and we only learn which from whether it reaches memory.
+  // reads and writes of must_fail lines must fail, and after a fail raised inside the block every
+  // region write answered past the interrupt must be an error. A write to a may_fail line either
+  // fails whole or is written, and we only learn which from whether it reaches memory.
   bit fail_possible;
   bit must_fail[line_t];
   bit may_fail[line_t];
@@ -64,6 +64,7 @@ class bm_tb_scoreboard;
   // First fail cycle, from fail_i, or from the interrupt for a fail raised inside the block. The
   // interrupt follows the first fail cycle by two registers.
   longint fail_first = -1;
+  bit fail_from_input;
   bit fail_input_high;
   int unsigned fail_input_delay = 3;
   int unsigned fail_irq_delay = 2;
@@ -77,6 +78,10 @@ class bm_tb_scoreboard;
   bit fail_ready_before;
   bit fail_ready_at;
   longint fail_transfers_at;
+
+  // Protected writes in flight at a fail taken from fail_i, by their B
+  int unsigned fail_writes_kept;
+  int unsigned fail_writes_refused;
 
   // Accepted requests, kept while a test asks for them
   bit keep_log;
@@ -149,9 +154,9 @@ class bm_tb_scoreboard;
     end
   endfunction
 
-  // Reads in flight are judged by their first beat's offer once the first fail cycle is known.
-  // Without it, as for a fail found inside the block before the test reports the interrupt, every
-  // request in flight may fail.
+  // Reads in flight are judged by their first beat's offer once the first fail cycle is known, and
+  // writes by their B's first offer when it came from fail_i. Without it, as for a fail found
+  // inside the block before the test reports the interrupt, every request in flight may fail.
   function void enter_fail();
     if (fail_first < 0 && fail_irq_cycle >= 0)
       fail_first = fail_irq_cycle - longint'(fail_irq_delay);
@@ -160,7 +165,7 @@ class bm_tb_scoreboard;
     switch_after = -1;
     for (int id = 0; id < 64; id++) begin
       if (fail_first < 0) for (int i = 0; i < rd_q[id].size(); i++) rd_q[id][i].error_ok = 1;
-      for (int i = 0; i < wr_q[id].size(); i++) wr_q[id][i].error_ok = 1;
+      if (!fail_from_input) for (int i = 0; i < wr_q[id].size(); i++) wr_q[id][i].error_ok = 1;
     end
   endfunction
 
@@ -168,8 +173,15 @@ class bm_tb_scoreboard;
   function void sample_fail_input(bit fail_in);
     if (fail_in && !fail_input_high && fail_first < 0) begin
       fail_first = cycle + longint'(fail_input_delay);
+      fail_from_input = mode != MODE_FAIL;
     end
     fail_input_high = fail_in;
+  endfunction
+
+  // The first offer of each write's B
+  function void sample_b_channel(bit valid, bit [5:0] id);
+    if (valid && wr_q[id].size() > 0 && wr_q[id][0].first_offer < 0)
+      wr_q[id][0].first_offer = cycle;
   endfunction
 
   // The first offer of each read's first beat, the transfers before it, and RREADY around the
@@ -235,6 +247,7 @@ class bm_tb_scoreboard;
     fail_possible = 0;
     fail_irq_cycle = -1;
     fail_first = -1;
+    fail_from_input = 0;
     fail_input_high = 0;
     fail_window_known = 0;
     r_ready_seen.delete();
@@ -573,6 +586,13 @@ class bm_tb_scoreboard;
     return fail_irq_cycle >= 0 && cycle > fail_irq_cycle + longint'(fail_margin);
   endfunction
 
+  // A protected write accepted by the first fail cycle and answered from it on, with that cycle
+  // taken from fail_i
+  function bit write_at_fail(bm_tb_req q);
+    return fail_from_input && q.cls == REQ_PROT && q.accept_cycle <= fail_first &&
+        cycle >= fail_first;
+  endfunction
+
   function bit [127:0] expand(bit [15:0] lanes);
     bit [127:0] m;
     for (int k = 0; k < 16; k++) m[8*k+:8] = {8{lanes[k]}};
@@ -583,6 +603,9 @@ class bm_tb_scoreboard;
     bm_tb_req q;
     bit [1:0] expected = RESP_OKAY;
     bit either = 0;
+    bit at_fail;
+    bit refused;
+    bit cut_short;
     last_progress = cycle;
     if (wr_q[id].size() == 0) begin
       fail($sformatf("B for ID %0d with no outstanding write", id));
@@ -594,6 +617,12 @@ class bm_tb_scoreboard;
     writes_done++;
     if (resp != RESP_OKAY) error_responses++;
     if (!q.data_done) fail($sformatf("B before the last W beat of %s", q.describe()));
+
+    // Fail verdict from the first offer of the B
+    at_fail = write_at_fail(q);
+    if (at_fail && q.first_offer < 0) q.first_offer = cycle;
+    refused   = at_fail && q.first_offer > fail_first + 1;
+    cut_short = at_fail ? refused : q.error_ok;
 
     case (q.cls)
       REQ_ERROR, REQ_FAILED: expected = RESP_SLVERR;
@@ -611,7 +640,7 @@ class bm_tb_scoreboard;
             expected = q.inject_resp;
 
             // A write cut short by the fail state has no downstream B to wait for
-            if (!q.dn_b_seen && (q.dn_written || !q.error_ok))
+            if (!q.dn_b_seen && (q.dn_written || !cut_short))
               fail($sformatf("B ahead of the memory's B for %s", q.describe()));
             if (!q.dn_written && resp == RESP_OKAY)
               fail($sformatf("OKAY for a write that never reached memory: %s", q.describe()));
@@ -629,11 +658,26 @@ class bm_tb_scoreboard;
       end
     endcase
     either = q.error_ok && q.cls == REQ_PROT;
-    if (q.cls == REQ_PROT && late_for_fail()) begin
+    if (at_fail) begin
+      either = 0;
+      if (refused) begin
+        expected = RESP_SLVERR;
+        fail_writes_refused++;
+      end else fail_writes_kept++;
+    end else if (q.cls == REQ_PROT && late_for_fail()) begin
       expected = RESP_SLVERR;
       either   = 0;
     end
-    if (resp != expected && !(either && resp != RESP_OKAY))
+    if (at_fail && resp != expected)
+      fail($sformatf(
+           "B resp %0d, expected %0d for a B first offered at cycle %0d, first fail cycle %0d, for %s",
+           resp,
+           expected,
+           q.first_offer,
+           fail_first,
+           q.describe()
+           ));
+    else if (resp != expected && !(either && resp != RESP_OKAY))
       fail($sformatf("B resp %0d, expected %0d for %s", resp, expected, q.describe()));
   endfunction
 
