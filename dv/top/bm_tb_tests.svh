@@ -1918,6 +1918,7 @@ class bm_tb_tests;
   `include "bm_tb_tests_tag_refill.svh"
   `include "bm_tb_tests_random.svh"
   `include "bm_tb_tests_fail_r.svh"
+  `include "bm_tb_tests_fail_b.svh"
 
   task run(string name);
     int unsigned log2;
@@ -2032,6 +2033,7 @@ class bm_tb_tests;
       "random_hot": random_hot();
       "fail_walk_wait": fail_walk_wait();
       "fail_r_window": fail_r_window();
+      "fail_b_window": fail_b_window();
       default: env.check(0, "test name", $sformatf("unknown test %s", name));
     endcase
     env.wait_idle();
