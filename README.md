@@ -320,16 +320,21 @@ clocks after reset.
   loads outside control (the fault registers of the tracker, cache and tree
   engine, the fall of the tracker's page-busy flag, the MAC share's unlock)
   do not count as activity.
-- The scoreboard judges reads in flight at the fail by the specification's
-  rule, but writes as before: a protected write answered within about four
-  cycles of the fail interrupt may still get OKAY, so a B first offered in
-  or just after the first fail cycle is not held to SLVERR. For a fail raised inside
-  the block (a tag mismatch or a fatal fault) it takes the first fail cycle
-  from the interrupt, two cycles late, so reads first offered in those
-  cycles may get either response, and most fail tests allow SLVERR on every
-  region request. Only `fail_r_window` checks reads that must keep OKAY. With
-  RREADY high the block never first offers a read two cycles after the first
-  fail cycle, so no run tells that cycle apart from the one before.
+- For a fail from `fail_i` the scoreboard holds reads and writes in flight
+  to the specification's rule, writes by the first offer of their B. For a
+  fail raised inside the block (a tag mismatch or a fatal fault) it takes
+  the first fail cycle from the interrupt, two cycles late, so reads first
+  offered in those cycles may get either response, and a protected write in
+  flight may get SLVERR whenever its B is offered, but must get it only when
+  answered more than two cycles after the interrupt. Most fail tests allow
+  SLVERR on every region request, and reads in flight still take that
+  allowance, so only `fail_r_window` checks reads that must keep OKAY. Only
+  `fail_b_window` reaches writes that keep their B, each offered before the
+  first fail cycle and held there by BREADY low. The block never first
+  offers a B in the first fail cycle or the one after it in any run, so that
+  part of the write rule is never exercised. With RREADY high the block
+  never first offers a read two cycles after the first fail cycle, so no run
+  tells that cycle apart from the one before.
 - `fail_walk_wait` brings a walk request waiting through a quiet fail drain
   about on one round in 32 (seed 304 of its three seeds), and `random_hot`,
   written for the same case without a fail, never reached it.
