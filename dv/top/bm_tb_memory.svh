@@ -59,6 +59,12 @@ class bm_tb_memory;
   // uniformly from latency_min..latency_max, 110 cycles on average by default.
   int unsigned latency_min = 80;
   int unsigned latency_max = 140;
+
+  // A write latency of its own, drawn from write_latency_min..write_latency_max, applies while
+  // write_latency_max is not zero
+  int unsigned write_latency_min;
+  int unsigned write_latency_max;
+
   int unsigned engine_write_extra = 0;
   int unsigned engine_read_extra = 0;
   int unsigned line_write_extra[line_t];
@@ -288,6 +294,11 @@ class bm_tb_memory;
     return $urandom_range(latency_max, latency_min);
   endfunction
 
+  function int unsigned draw_write_latency();
+    if (write_latency_max == 0) return draw_latency();
+    return $urandom_range(write_latency_max, write_latency_min);
+  endfunction
+
   function bit draw(int unsigned percent);
     return percent >= 100 || $urandom_range(99) < percent;
   endfunction
@@ -420,7 +431,7 @@ class bm_tb_memory;
     if (last || w.data.size() == int'(w.len) + 1) begin
       void'(aw_q.pop_front());
       w.last_w = cycle;
-      w.ready_at = cycle + longint'(draw_latency());
+      w.ready_at = cycle + longint'(draw_write_latency());
       if (w.id[7]) begin
         w.ready_at += longint'(engine_write_extra);
         if (line_write_extra.exists(line_of(w.addr)))
