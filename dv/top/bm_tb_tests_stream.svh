@@ -77,31 +77,40 @@ endfunction
 // so that their counter blocks and level-1 nodes reach every set of the cache, and the line
 // moves through the page, so that the MAC lines do too. The reads come first, so that the
 // writes leave the cache full of dirty lines.
-task stream_other_traffic(int first_page, int pages);
+task stream_other_traffic(int first_page, int pages, int unsigned depth = 32);
   line_t others[$];
   for (int p = 0; p < pages; p++)
     others.push_back(cfg.page_line(64'(first_page + 9 * p), 8 * (p % 8)));
   others.shuffle();
-  foreach (others[i]) send(read_line(others[i], any_id()), 32);
+  foreach (others[i]) send(read_line(others[i], any_id()), depth);
   others.shuffle();
-  foreach (others[i]) send(write_line(others[i], any_id()), 32);
+  foreach (others[i]) send(write_line(others[i], any_id()), depth);
   env.wait_idle();
 endtask
 
+// Counter block or tree node above one of the stream's pages
+function bit stream_node(int level, longint unsigned node, line_t first, int unsigned stream_lines);
+  longint unsigned first_page = cfg.page_of(first);
+  longint unsigned end_page = first_page + 64'(stream_lines / 64);
+  return ((node + 1) << (3 * level)) > first_page && (node << (3 * level)) < end_page;
+endfunction
+
 // Metadata of the stream: its MAC lines, counter blocks and the tree nodes above its pages
-function bit stream_metadata(line_t line, int unsigned stream_lines);
+function bit stream_metadata(line_t line, line_t first, int unsigned stream_lines);
   longint unsigned node;
   int level;
-  if (cfg.is_mac_line(line)) return line < cfg.mac_line(cfg.region_line(stream_lines));
+  if (cfg.is_mac_line(line))
+    return line >= cfg.mac_line(first) && line <= cfg.mac_line(first + 34'(stream_lines - 1));
   level = cfg.level_of(line, node);
   if (level < 0) return 0;
-  return (node << (3 * level)) < 64'(stream_lines / 64);
+  return stream_node(level, node, first, stream_lines);
 endfunction
 
 // Valid, dirty and stream-owned lines on chip, from the cache view, and the first owned line
-function void stream_cache_census(int unsigned stream_lines, output int unsigned ways,
-                                  output int unsigned valid, output int unsigned dirty,
-                                  output int unsigned owned, output line_t first_owned);
+function void stream_cache_census(line_t first, int unsigned stream_lines,
+                                  output int unsigned ways, output int unsigned valid,
+                                  output int unsigned dirty, output int unsigned owned,
+                                  output line_t first_owned);
   ways = 0;
   valid = 0;
   dirty = 0;
@@ -116,13 +125,30 @@ function void stream_cache_census(int unsigned stream_lines, output int unsigned
     if (!tree_view.way_line(set, way, line_dirty, line)) continue;
     valid++;
     dirty += line_dirty;
-    if (!stream_metadata(line, stream_lines)) continue;
+    if (!stream_metadata(line, first, stream_lines)) continue;
     if (owned++ == 0) first_owned = line;
   end
 endfunction
 
+// Cache full, some of it dirty, and nothing of the stream on chip
+function void stream_check_cache(int unsigned ways, int unsigned valid, int unsigned dirty,
+                                 int unsigned owned, line_t first_owned);
+  longint unsigned node;
+  int first_level = cfg.level_of(first_owned, node);
+  env.check(ways > 0 && valid == ways && dirty > 0 && owned == 0, "cache before the stream",
+            $sformatf(
+            "%0d of %0d ways valid, %0d dirty, %0d holding the stream's metadata (first %h, level %0d)",
+            valid,
+            ways,
+            dirty,
+            owned,
+            first_owned,
+            first_level
+            ));
+endfunction
+
 // Tree-node reads during the stream per level, all of them and those of the stream's own nodes
-function void stream_node_levels(int unsigned stream_lines, output string text,
+function void stream_node_levels(line_t first, int unsigned stream_lines, output string text,
                                  output int unsigned own_reads);
   int unsigned reads[int];
   int unsigned own  [int];
@@ -132,12 +158,10 @@ function void stream_node_levels(int unsigned stream_lines, output string text,
   foreach (stream_node_seen[line]) begin
     longint unsigned node;
     int level = cfg.level_of(line, node);
-    bit mine;
     if (level < 1) continue;
-    mine = (node << (3 * level)) < 64'(stream_lines / 64);
     reads[level] = (reads.exists(level) ? reads[level] : 0) + stream_node_seen[line];
     nodes[level] = (nodes.exists(level) ? nodes[level] : 0) + 1;
-    if (mine) begin
+    if (stream_node(level, node, first, stream_lines)) begin
       own[level] = (own.exists(level) ? own[level] : 0) + stream_node_seen[line];
       own_reads += stream_node_seen[line];
     end
@@ -166,73 +190,22 @@ function void stream_spread(ref line_t lines[$], input int first_page, input int
   for (int j = 0; j < 8; j++) lines.push_back(cfg.page_line(64'(first_page + p), 8 * j));
 endfunction
 
-// The clean start: the stream is pushed out of the cache by writes to two other quarters of the
-// region and reads of the first of them, which leave the cache full of clean metadata of other
-// pages, so the measured reads start with nothing of theirs on chip and cause few write-backs.
-task throughput_cold_spread();
-  throughput_cold(1'b1);
-endtask
-
-// The stream is written first. Reads and writes of other pages then leave the cache full of their
-// metadata, dirty lines included, so the measured reads start with nothing of theirs on chip and
-// push dirty lines out as they run. The memory returns ready reads of different IDs in any order.
-task throughput_cold(bit clean_start = 1'b0);
-  line_t lines[$];
-  line_t first_spread[$];
-  line_t second_spread[$];
-  int unsigned stream_lines = 8192;
+// The measured reads of consecutive lines, in address order on eight IDs with RREADY high. The
+// caller sets the memory's latency. The memory returns ready reads of different IDs in any order.
+task stream_measure(string name, line_t lines[$]);
+  int unsigned stream_lines = lines.size();
   int unsigned stream_pages = stream_lines / 64;
+  longint unsigned first_node = cfg.page_of(lines[0]) / 8;
+  longint unsigned end_node = (cfg.page_of(lines[0]) + 64'(stream_pages) + 7) / 8;
+  int unsigned stream_nodes = int'(end_node - first_node);
   int unsigned level1_nodes = 0;
   int unsigned mac_lines = 0;
   int unsigned ctr_blocks = 0;
-  int unsigned ways, valid, dirty, owned;
-  line_t first_owned;
-  longint unsigned node;
-  int first_level;
-  int quarters[3] = '{2, 3, 1};
   int unsigned own_node_reads;
   string levels;
   real fraction;
   longint cycles;
 
-  env.protect();
-  for (int i = 0; i < int'(stream_lines); i++) lines.push_back(cfg.region_line(i));
-  write_all(lines, 32);
-
-  if (clean_start) begin
-    stream_spread(first_spread, int'(cfg.pages() / 2), 256);
-    stream_spread(second_spread, int'(cfg.pages() * 3 / 4), 256);
-    write_all(first_spread, 32);
-    write_all(second_spread, 32);
-    read_all(first_spread, 32);
-    env.wait_engine_quiet();
-  end else begin
-    // 768 requests to 384 pages of another quarter of the region. The replacement policy is the
-    // design's own, so a line of the stream can stay behind, and we then repeat on another
-    // quarter, at most twice.
-    for (int round = 0; round < 3 && (round == 0 || owned > 0); round++) begin
-      stream_other_traffic(int'(cfg.pages() / 4 * quarters[round]), 384);
-      env.wait_engine_quiet();
-      stream_cache_census(stream_lines, ways, valid, dirty, owned, first_owned);
-      $display(
-          "cold sequential reads: %0d requests to other pages, %0d of the stream's lines on chip",
-          768 * (round + 1), owned);
-    end
-    first_level = cfg.level_of(first_owned, node);
-    env.check(ways > 0 && valid == ways && dirty > 0 && owned == 0, "cache before the stream",
-              $sformatf(
-              "%0d of %0d ways valid, %0d dirty, %0d holding the stream's metadata (first %h, level %0d)",
-              valid,
-              ways,
-              dirty,
-              owned,
-              first_owned,
-              first_level
-              ));
-  end
-
-  // Measured stream
-  default_latency();
   env.mem.ready_percent = 100;
   env.mem.valid_percent = 100;
   env.mem.any_order = 1;
@@ -255,9 +228,9 @@ task throughput_cold(bit clean_start = 1'b0);
     if (stream_mac_seen.exists(cfg.mac_line(lines[i]))) mac_lines++;
   for (int i = 0; i < int'(stream_lines); i += 64)
     if (stream_ctr_seen.exists(cfg.ctr_line(lines[i]))) ctr_blocks++;
-  for (int k = 0; k < int'(stream_pages) / 8; k++)
-    if (stream_node_seen.exists(cfg.tree_line(1, 64'(k)))) level1_nodes++;
-  stream_node_levels(stream_lines, levels, own_node_reads);
+  for (longint unsigned k = first_node; k < end_node; k++)
+    if (stream_node_seen.exists(cfg.tree_line(1, k))) level1_nodes++;
+  stream_node_levels(lines[0], stream_lines, levels, own_node_reads);
   $display(
       "cold sequential reads: %0d beats in %0d cycles from the first AR to the last RLAST, %0.1f%% of the upstream peak",
       env.sb.beat_count, cycles, 100.0 * fraction);
@@ -274,7 +247,8 @@ task throughput_cold(bit clean_start = 1'b0);
             stream_other_reads
             ));
   env.check(
-      mac_lines == stream_lines / 8 && ctr_blocks == stream_pages && level1_nodes == stream_pages / 8,
+      mac_lines == stream_lines / 8 && ctr_blocks == stream_pages &&
+      level1_nodes == stream_nodes,
       "cold start", $sformatf(
       "%0d of %0d MAC lines, %0d of %0d counter blocks and %0d of %0d level-1 nodes of the stream fetched",
       mac_lines,
@@ -282,7 +256,7 @@ task throughput_cold(bit clean_start = 1'b0);
       ctr_blocks,
       stream_pages,
       level1_nodes,
-      stream_pages / 8
+      stream_nodes
       ));
   env.check(stream_near(stream_mac_reads, stream_lines / 8), "MAC line fetches", $sformatf(
             "%0d, expected %0d within 5%% plus 2", stream_mac_reads, stream_lines / 8));
@@ -290,7 +264,56 @@ task throughput_cold(bit clean_start = 1'b0);
             "%0d, expected %0d within 5%% plus 2", stream_ctr_reads, stream_pages));
   env.check(fraction >= 0.80, "cold sequential throughput", $sformatf(
             "%0.3f, target at least 0.800", fraction));
-  check_no_fault("throughput_cold");
+  check_no_fault(name);
+endtask
+
+// The clean start: the stream is pushed out of the cache by writes to two other quarters of the
+// region and reads of the first of them, which leave the cache full of clean metadata of other
+// pages, so the measured reads start with nothing of theirs on chip and cause few write-backs.
+task throughput_cold_spread();
+  throughput_cold(1'b1);
+endtask
+
+// The stream is written first. Reads and writes of other pages then leave the cache full of their
+// metadata, dirty lines included, so the measured reads start with nothing of theirs on chip and
+// push dirty lines out as they run.
+task throughput_cold(bit clean_start = 1'b0);
+  line_t lines[$];
+  line_t first_spread[$];
+  line_t second_spread[$];
+  int unsigned stream_lines = 8192;
+  int unsigned ways, valid, dirty, owned;
+  line_t first_owned;
+  int quarters[3] = '{2, 3, 1};
+
+  env.protect();
+  for (int i = 0; i < int'(stream_lines); i++) lines.push_back(cfg.region_line(i));
+  write_all(lines, 32);
+
+  if (clean_start) begin
+    stream_spread(first_spread, int'(cfg.pages() / 2), 256);
+    stream_spread(second_spread, int'(cfg.pages() * 3 / 4), 256);
+    write_all(first_spread, 32);
+    write_all(second_spread, 32);
+    read_all(first_spread, 32);
+    env.wait_engine_quiet();
+  end else begin
+    // 768 requests to 384 pages of another quarter of the region. The replacement policy is the
+    // design's own, so a line of the stream can stay behind, and we then repeat on another
+    // quarter, at most twice.
+    for (int round = 0; round < 3 && (round == 0 || owned > 0); round++) begin
+      stream_other_traffic(int'(cfg.pages() / 4 * quarters[round]), 384);
+      env.wait_engine_quiet();
+      stream_cache_census(lines[0], stream_lines, ways, valid, dirty, owned, first_owned);
+      $display(
+          "cold sequential reads: %0d requests to other pages, %0d of the stream's lines on chip",
+          768 * (round + 1), owned);
+    end
+    stream_check_cache(ways, valid, dirty, owned, first_owned);
+  end
+
+  default_latency();
+  stream_measure("throughput_cold", lines);
 endtask
 
 // Wiping
