@@ -1952,6 +1952,7 @@ class bm_tb_tests;
       "throughput": throughput();
       "throughput_cold": throughput_cold();
       "throughput_cold_spread": throughput_cold_spread();
+      "throughput_cold_pages": throughput_cold_pages();
       "wipe_buffers": wipe_buffers();
       "wipe_buffers_fail": wipe_buffers_fail();
       "fail_partial_writes": fail_partial_writes();

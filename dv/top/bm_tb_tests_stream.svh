@@ -316,6 +316,43 @@ task throughput_cold(bit clean_start = 1'b0);
   stream_measure("throughput_cold", lines);
 endtask
 
+// A stream of 128 pages in the middle of a region at 1 GiB, started from a cache full of dirty
+// metadata of 384 other pages, with no second round to push out what the first left behind.
+// Data and metadata traffic before the stream sees a fast memory, and during the stream writes
+// are answered sooner than reads.
+task throughput_cold_pages();
+  line_t lines[$];
+  int unsigned stream_lines = 8192;
+  int unsigned ways, valid, dirty, owned;
+  line_t first_owned;
+
+  cfg.region_log2 = 26;
+  cfg.region_base = 40'h00_4000_0000;
+  cfg.meta_base = 40'h00_8000_0000;
+  env.protect();
+
+  // Stream from 0x4080_0000, pages 2,048 to 2,175
+  env.mem.latency_min = 8;
+  env.mem.latency_max = 24;
+  for (int i = 0; i < int'(stream_lines); i++) lines.push_back(cfg.page_line(2048) + 34'(i));
+  write_all(lines, 32);
+
+  // One line on each of 384 pages from 0x4200_0000
+  stream_other_traffic(8192, 384, 24);
+  env.wait_engine_quiet();
+  stream_cache_census(lines[0], stream_lines, ways, valid, dirty, owned, first_owned);
+  $display(
+      "cold sequential reads: cache before the stream, %0d of %0d ways valid, %0d dirty, %0d of the stream's lines",
+      valid, ways, dirty, owned);
+  stream_check_cache(ways, valid, dirty, owned, first_owned);
+
+  default_latency();
+  env.mem.write_latency_min = 20;
+  env.mem.write_latency_max = 60;
+  stream_measure("throughput_cold_pages", lines);
+  env.mem.write_latency_max = 0;
+endtask
+
 // Wiping
 
 // Rows of the tracker's buffers that are not zero, from the testbench view bound into the
