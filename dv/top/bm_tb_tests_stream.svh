@@ -324,6 +324,7 @@ task throughput_cold_pages();
   line_t lines[$];
   int unsigned stream_lines = 8192;
   int unsigned ways, valid, dirty, owned;
+  int unsigned leaves;
   line_t first_owned;
 
   cfg.region_log2 = 26;
@@ -344,7 +345,28 @@ task throughput_cold_pages();
   $display(
       "cold sequential reads: cache before the stream, %0d of %0d ways valid, %0d dirty, %0d of the stream's lines",
       valid, ways, dirty, owned);
-  stream_check_cache(ways, valid, dirty, owned, first_owned);
+
+  // The case names none of the stream's MAC lines and counter blocks on chip, and a node above
+  // the stream that the single pass left behind stays, so only those two kinds are checked
+  leaves = 0;
+  for (int set = 0; set < int'(tree_view.sets()); set++)
+  for (int way = 0; way < 4; way++) begin
+    bit line_dirty;
+    line_t line;
+    longint unsigned node;
+    if (!tree_view.way_line(set, way, line_dirty, line)) continue;
+    if (stream_metadata(line, lines[0], stream_lines) && cfg.level_of(line, node) < 1) leaves++;
+  end
+  env.check(ways > 0 && valid == ways && dirty > 0 && leaves == 0, "cache before the stream",
+            $sformatf(
+            "%0d of %0d ways valid, %0d dirty, %0d of the stream's MAC lines and counter blocks, %0d of its tree nodes (first %h)",
+            valid,
+            ways,
+            dirty,
+            leaves,
+            owned - leaves,
+            first_owned
+            ));
 
   default_latency();
   env.mem.write_latency_min = 20;
