@@ -324,8 +324,8 @@ task throughput_cold_pages();
   line_t lines[$];
   int unsigned stream_lines = 8192;
   int unsigned ways, valid, dirty, owned;
-  int unsigned leaves;
   line_t first_owned;
+  int other_pages[3] = '{8192, 12288, 4096};
 
   cfg.region_log2 = 26;
   cfg.region_base = 40'h00_4000_0000;
@@ -338,35 +338,18 @@ task throughput_cold_pages();
   for (int i = 0; i < int'(stream_lines); i++) lines.push_back(cfg.page_line(2048) + 34'(i));
   write_all(lines, 32);
 
-  // One line on each of 384 pages from 0x4200_0000
-  stream_other_traffic(8192, 384, 24);
-  env.wait_engine_quiet();
-  stream_cache_census(lines[0], stream_lines, ways, valid, dirty, owned, first_owned);
-  $display(
-      "cold sequential reads: cache before the stream, %0d of %0d ways valid, %0d dirty, %0d of the stream's lines",
-      valid, ways, dirty, owned);
-
-  // The case names none of the stream's MAC lines and counter blocks on chip, and a node above
-  // the stream that the single pass left behind stays, so only those two kinds are checked
-  leaves = 0;
-  for (int set = 0; set < int'(tree_view.sets()); set++)
-  for (int way = 0; way < 4; way++) begin
-    bit line_dirty;
-    line_t line;
-    longint unsigned node;
-    if (!tree_view.way_line(set, way, line_dirty, line)) continue;
-    if (stream_metadata(line, lines[0], stream_lines) && cfg.level_of(line, node) < 1) leaves++;
+  // One line on each of 384 pages from 0x4200_0000. The figure starts with nothing of the stream
+  // on chip, and the replacement rule keeps dirty lines, so a line or node of the stream that this
+  // pass leaves behind is pushed out by the same traffic on other pages, at most twice more.
+  for (int round = 0; round < 3 && (round == 0 || owned > 0); round++) begin
+    stream_other_traffic(other_pages[round], 384, 24);
+    env.wait_engine_quiet();
+    stream_cache_census(lines[0], stream_lines, ways, valid, dirty, owned, first_owned);
+    $display(
+        "cold sequential reads: cache after %0d requests to other pages, %0d of %0d ways valid, %0d dirty, %0d of the stream's lines",
+        768 * (round + 1), valid, ways, dirty, owned);
   end
-  env.check(ways > 0 && valid == ways && dirty > 0 && leaves == 0, "cache before the stream",
-            $sformatf(
-            "%0d of %0d ways valid, %0d dirty, %0d of the stream's MAC lines and counter blocks, %0d of its tree nodes (first %h)",
-            valid,
-            ways,
-            dirty,
-            leaves,
-            owned - leaves,
-            first_owned
-            ));
+  stream_check_cache(ways, valid, dirty, owned, first_owned);
 
   default_latency();
   env.mem.write_latency_min = 20;
