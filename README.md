@@ -11,8 +11,7 @@ design is hand-written SystemVerilog for one 360 MHz clock on ASAP7.
 This is not yet release 1.0. Every feature of the specification is built, and
 the latency, idle and AES-duty targets are met. Sequential reads reach the
 80% target when they start from a cache full of other pages' clean metadata,
-but from one full of other pages' dirty metadata they reach it on only some
-seeds. Under port budgets that
+but not from one full of other pages' dirty metadata. Under port budgets that
 add up across every unit border, all twelve units meet 2,777 ps (360 MHz) at
 both corners in their layouts. The whole-tracker ordering proof is bounded,
 not unbounded. The known-issues list at the end gives each miss with its
@@ -113,7 +112,7 @@ from 80 to 140 cycles (110 on average).
 | Target | Required | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | added read latency with a counter hit, p99 over 10,000 random reads | at most 6 cycles | 6 cycles | `make test` (`latency`) |
-| sequential reads, share of the upstream peak from the first AR to the last RLAST, with the stream's MAC lines and counter blocks fetched as it runs | at least 80% | 82.3% from a cache full of other pages' clean metadata (three seeds); 78.6% to 81.4% from one full of other pages' dirty metadata (eight seeds, two at 80% or more) and 79.8% to 81.1% in the customer's case of the same start (four seeds, three at 80% or more), missed | `make test` (`throughput_cold_spread`, `throughput_cold`, `throughput_cold_pages`) |
+| sequential reads, share of the upstream peak from the first AR to the last RLAST, with the stream's MAC lines and counter blocks fetched as it runs | at least 80% | 81.9% to 82.6% from a cache full of other pages' clean metadata (three seeds); 74.8% to 78.3% from one full of other pages' dirty metadata (eight seeds, missed) | `make test` (`throughput_cold_spread`, `throughput_cold`) |
 | enables outside control after 16 idle cycles | none | none of the 25 watched enables (the clock gates of the nine units outside control and every RAM enable), after protected traffic, after a re-encryption and in bypass | `make test` (`idle`) |
 | AES stage-enable duty at 25% random load | at most 35% | 24.7% | `make test` (`aes_duty`) |
 | 360 MHz at the ASAP7 slow corner | no negative slack | met at 2,777 ps by all twelve units laid out alone, at the slow and the fast corner, setup and hold (see Layout) | `make pnr` |
@@ -125,23 +124,21 @@ written and then pushed out of the cache by other traffic. In
 `throughput_cold_spread` that traffic writes two other quarters of the
 region and reads one of them, which leaves the cache full of clean metadata.
 In `throughput_cold` it is 768 reads and writes to 384 other pages, which
-leave about 200 of the 256 ways dirty, so the stream pushes dirty lines
-out as it runs and their update walks compete with it.
-`throughput_cold_pages` is the same start over pages 2,048 to 2,175 of a
-region at 0x4000_0000, with the memory answering writes in 20 to 60 cycles
-during the stream. The tests count the downstream reads by kind and check
-that one MAC line per 8 lines and one counter block per page were fetched.
+leave 150 to 170 of the 256 ways dirty, so the stream pushes those dirty lines
+out as it runs and their update walks compete with it. Both tests count the
+downstream reads by kind and check that one MAC line per 8 lines and one
+counter block per page were fetched.
 
 Reported figures without a target:
 
 | Figure | Measured | Make target (test) |
 | --- | --- | --- |
-| sequential reads right after writing them (warm, metadata partly on chip) | 90.0% of the port | `make test` (`throughput`) |
+| sequential reads right after writing them (warm, metadata partly on chip) | 88.5% of the port | `make test` (`throughput`) |
 | full-line writes in address order over 2 MiB, share of the upstream write peak | 28.0% | `make test` (`tree_write_stream`) |
-| node writes per dirty counter block written back, same stream (D - 1 = 4) | 0.31 (110 node writes for 354 write-backs) | `make test` (`tree_write_stream`) |
+| node writes per dirty counter block written back, same stream (D - 1 = 4) | 0.26 (94 node writes for 357 write-backs) | `make test` (`tree_write_stream`) |
 | uniform random full-line reads and writes over a 64 MiB region | 3.3% of the port | `make test` (`random_region`) |
 | node reads and node writes per block when eight dirty counter blocks under one off-chip level-1 node leave the cache | 0.5 each at depth 5, 0.875 each at depth 8 | `make test` (`tree_progress_siblings`) |
-| added latency of reads that fetch metadata, mixed traffic | p50 6, p99 172 cycles (counter-hit reads of the same run: p99 6) | `make test` (`r12`) |
+| added latency of reads that fetch metadata, mixed traffic | p50 6, p99 181 cycles (counter-hit reads of the same run: p99 7, see Known issues) | `make test` (`r12`) |
 
 Synthesis at 2,777 ps with the ASAP7 RVT slow-corner libraries (worst setup
 slack is the synthesis estimate, before placement):
@@ -282,7 +279,7 @@ sources, port times and layout settings it shares with the final code.
 | glue | 63 | 5 | 9.4% | +31 | +56 | +93 | +21 | 17 to 20 | 9 to 10 | 0 | 84 of 84 | proved |
 | pad engine | 37,206 | 4,919 | 42.3% | +335 | +71 | +423 | +33 | 190 to 213 | 104 to 118 | 0 | 37,439 of 37,439 | proved |
 | MAC engine | 75,377 | 10,293 | 44.0% | +87 | +50 | +421 | +25 | 230 to 264 | 122 to 151 | 0 | 76,054 of 76,054 | proved |
-| metadata cache | 65,147 | 14,805 | 43.6% | +6 | +68 | +111 | +34 | 229 to 264 | 123 to 147 | 0 | 66,820 of 66,820 | proved |
+| metadata cache | 65,259 | 14,823 | 43.7% | +10 | +73 | +117 | +26 | 229 to 262 | 122 to 148 | 0 | 66,932 of 66,932 | proved |
 | tree engine | 63,383 | 9,273 | 46.4% | +24 | +61 | +176 | +32 | 226 to 280 | 129 to 160 | 0 | 65,377 of 65,377 | proved |
 | request tracker (8 read trackers) | 118,436 | 17,538 | 47.0% | +61 | +61 | +186 | +21 | 283 to 332 | 159 to 191 | 0 | 120,430 of 120,430 | proved |
 
@@ -306,21 +303,19 @@ clocks after reset.
   hold buffers in the request tracker). A hold handoff that counted the
   driving unit's own shortest clock tree would remove most of them, but it
   changes every unit's budget and was not tried.
-- The sequential-read target is missed from a cache full of other pages'
-  dirty metadata: `throughput_cold` reaches 78.6% to 81.4% on its eight
-  seeds (101 to 108: 81.4, 79.5, 79.6, 79.1, 79.2, 80.0, 78.6, 79.96) and
-  `throughput_cold_pages` 79.8% to 81.1% on its four (111 to 114: 80.4,
-  81.0, 79.8, 81.1), against 80%. The cache's replacement rule now keeps
-  dirty lines where a clean one can go, which raised `throughput_cold` from
-  74.8%-78.3% and `throughput_cold_pages` from 77.0%-78.9%. The rest is lost in the first 6,000 or so cycles of the stream, when
-  sets that hold no clean line push dirty counter blocks out. Each then waits
-  several hundred cycles in the eviction buffer for one of the four walk
-  slots, the buffer fills, and the stream's MAC-line misses go back to their
-  queues. Later the stream runs at about 83%, where the 32 read trackers,
-  each held for about 154 cycles, set the limit. Sixteen eviction entries or
-  six and eight walk slots, tried by changing their parameters alone, hung
-  the block, and giving verify walks the last free slot gained nothing
-  clear, so neither was kept.
+- `throughput_cold` reaches 74.8% to 78.3% of the upstream peak on its eight
+  seeds against 80%, when the stream starts from a cache with about 150
+  dirty lines of other pages. The downstream R channel is about 90% busy in
+  the window, and the rest is lost while the stream's misses wait behind the
+  update walks of the dirty lines it pushes out (on seed 104, 93 MAC-line
+  misses turned back for want of a free eviction-buffer entry, and verify
+  walks waiting on update walks in 1,082 of the 9,563 cycles with the
+  upstream R channel idle). Two attempts were made and neither was kept. Letting a
+  verify walk's node insert take any of three clean ways cut the stream's
+  own node reads from up to 96 to about 20 and gave 73.8% to 78.8%, but two
+  tree tests lost the sequences they build on. A replacement rule that gives
+  up clean lines before dirty ones reached 77.5% to 81.4% and broke the cache
+  testbench's eviction cases.
 - STATUS.IDLE can be set one cycle early, because a few single-cycle register
   loads outside control (the fault registers of the tracker, cache and tree
   engine, the fall of the tracker's page-busy flag, the MAC share's unlock)
@@ -359,6 +354,13 @@ clocks after reset.
   their data although every walk request starts within 3,459 cycles, 25
   walks and 76 attempts. The wait lies outside the tree engine's walk wait
   and its cause is not found.
+- `r12` (mixed traffic with cold pages, seed 23) gives a counter-hit p99 of
+  7 cycles against its limit of 6. Counter-hit reads wait on the R channel
+  behind same-ID reads whose walks wait. It gave 6 with the first build of
+  the write-back tree and 7 since update walks may push a dirty victim out
+  for the nodes they rebuild; no further attempt was made with the age
+  order. The requirement's latency target itself is measured by `latency`
+  and met.
 - `tree_wb_model_reprobe` reaches its sequence in its listed 4 KiB runs but
   not in a Verilator run of seed 149 at 16 KiB, which is not in the list.
 - Formal: PDR did not decide the whole-tracker ordering and response-count
