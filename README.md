@@ -112,7 +112,7 @@ from 80 to 140 cycles (110 on average).
 | Target | Required | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | added read latency with a counter hit, p99 over 10,000 random reads | at most 6 cycles | 6 cycles | `make test` (`latency`) |
-| sequential reads, share of the upstream peak from the first AR to the last RLAST, with the stream's MAC lines and counter blocks fetched as it runs | at least 80% | 81.9% to 82.6% from a cache full of other pages' clean metadata (three seeds); 74.8% to 78.3% from one full of other pages' dirty metadata (eight seeds, missed) | `make test` (`throughput_cold_spread`, `throughput_cold`) |
+| sequential reads, share of the upstream peak from the first AR to the last RLAST, with the stream's MAC lines and counter blocks fetched as it runs | at least 80% | 81.9% to 82.6% from a cache full of other pages' clean metadata (three seeds); 74.8% to 78.3% from one full of other pages' dirty metadata (eight seeds) and 76.1% to 78.8% in the customer's case of the same start (four seeds), missed | `make test` (`throughput_cold_spread`, `throughput_cold`, `throughput_cold_pages`) |
 | enables outside control after 16 idle cycles | none | none of the 25 watched enables (the clock gates of the nine units outside control and every RAM enable), after protected traffic, after a re-encryption and in bypass | `make test` (`idle`) |
 | AES stage-enable duty at 25% random load | at most 35% | 24.7% | `make test` (`aes_duty`) |
 | 360 MHz at the ASAP7 slow corner | no negative slack | met at 2,777 ps by all twelve units laid out alone, at the slow and the fast corner, setup and hold (see Layout) | `make pnr` |
@@ -125,9 +125,11 @@ written and then pushed out of the cache by other traffic. In
 region and reads one of them, which leaves the cache full of clean metadata.
 In `throughput_cold` it is 768 reads and writes to 384 other pages, which
 leave 150 to 170 of the 256 ways dirty, so the stream pushes those dirty lines
-out as it runs and their update walks compete with it. Both tests count the
-downstream reads by kind and check that one MAC line per 8 lines and one
-counter block per page were fetched.
+out as it runs and their update walks compete with it.
+`throughput_cold_pages` is the same start over pages 2,048 to 2,175 of a
+region at 0x4000_0000, with the memory answering writes in 20 to 60 cycles
+during the stream. The tests count the downstream reads by kind and check
+that one MAC line per 8 lines and one counter block per page were fetched.
 
 Reported figures without a target:
 
@@ -303,19 +305,30 @@ clocks after reset.
   hold buffers in the request tracker). A hold handoff that counted the
   driving unit's own shortest clock tree would remove most of them, but it
   changes every unit's budget and was not tried.
-- `throughput_cold` reaches 74.8% to 78.3% of the upstream peak on its eight
-  seeds against 80%, when the stream starts from a cache with about 150
-  dirty lines of other pages. The downstream R channel is about 90% busy in
-  the window, and the rest is lost while the stream's misses wait behind the
-  update walks of the dirty lines it pushes out (on seed 104, 93 MAC-line
-  misses turned back for want of a free eviction-buffer entry, and verify
-  walks waiting on update walks in 1,082 of the 9,563 cycles with the
-  upstream R channel idle). Two attempts were made and neither was kept. Letting a
-  verify walk's node insert take any of three clean ways cut the stream's
-  own node reads from up to 96 to about 20 and gave 73.8% to 78.8%, but two
-  tree tests lost the sequences they build on. A replacement rule that gives
-  up clean lines before dirty ones reached 77.5% to 81.4% and broke the cache
-  testbench's eviction cases.
+- The sequential-read target is missed from a cache full of other pages'
+  dirty metadata: `throughput_cold` reaches 74.8% to 78.3% on its eight
+  seeds and `throughput_cold_pages` 76.1% to 78.8% on its four (111 to 114:
+  76.1, 78.8, 77.6, 76.6), against 80%. The loss lies in the first 6,000 or
+  so cycles of the stream. Its fills push other pages' dirty counter blocks
+  out, each of which waits several hundred cycles in the eviction buffer for
+  one of the four walk slots, the buffer fills, and the stream's MAC-line
+  misses and prefetches go back to their queues or are dropped. After that
+  the stream runs at about 83%, where the 32 read trackers, each held for
+  about 154 cycles, set the limit. Two earlier attempts are described in the
+  history. The latest was a replacement rule that keeps dirty lines where a
+  clean line other than the set's most recently used one can go, takes any
+  clean line when no eviction entry is free, and prefers a clean MAC line.
+  It reached 78.6% to 81.4% and 79.8% to 81.1% on the same seeds (two of
+  eight and three of four at 80% or more), raised the warm stream to 90.0%
+  and gave `r12` a counter-hit p99 of 6, and the cache met 2,777 ps in its
+  layout (+6 ps) and was proved equal. It was not kept, because dirty lines
+  then stay on chip under read traffic, and the cache and tree-engine unit
+  testbenches and four top-level tests, which push dirty lines out that way
+  to build their cases, no longer reached them. Their rework was not
+  finished. Sixteen eviction entries or six and eight walk slots, tried by
+  changing the parameters alone, hung the block, and giving verify walks
+  the last free slot or prefetching the next counter block earlier gained
+  nothing clear.
 - STATUS.IDLE can be set one cycle early, because a few single-cycle register
   loads outside control (the fault registers of the tracker, cache and tree
   engine, the fall of the tracker's page-busy flag, the MAC share's unlock)
