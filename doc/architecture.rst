@@ -278,7 +278,19 @@ passed over while its set holds a usable MAC line. Evicting a dirty counter
 block costs an update walk and refetching it a verify walk, each several
 memory round trips, while a MAC line costs one plain write and one fill. With
 plain pseudo-LRU the sequential throughput test reached 43% of the port, and
-with this rule it reaches 88.5%.
+with this rule it reaches 88.5%. Among MAC lines a clean one goes first.
+
+Dirty lines are also kept where a clean one can go. In a set without a MAC
+line, a dirty pseudo-LRU way is passed over for a spare way, which holds a
+clean line and is not the most recently used way. The spare ways are tried
+from the pseudo-LRU end: the pseudo-LRU way's sibling in the tree, then the
+other half's older way. When no eviction entry is free and the choice so far
+is dirty, any clean line goes instead. Each dirty eviction holds an eviction
+entry and one of the four walk slots for several hundred cycles, while a clean
+line leaves at once. A stream that starts while the cache is full of other
+pages' dirty lines would otherwise push those lines out one per fill, fill the
+eviction buffer and wait for walk slots behind their update walks, and the
+cold stream of ``throughput_cold`` then stayed below 80% of the port.
 
 The tag RAM is read when a client request loads the decision stage, because
 the set of the next decision is known one cycle ahead. If the decision in
@@ -312,8 +324,9 @@ no effect. A probe reads one row of a node if the node is on chip, and says
 whether the line is outstanding in the eviction buffer. A pinning probe also
 pins the way it hit for its walk slot, in one of four pin registers, and
 records the node's level beside its tag. An insert writes a node one row per
-request. A verify walk's insert takes a free way, or else the pseudo-LRU way
-if it holds a clean line that is not pinned, and is dropped otherwise. An
+request. A verify walk's insert takes a free way, or else a spare way as
+above (clean, not pinned, not the most recently used), and is dropped
+otherwise. An
 update walk's insert takes the way that the victim choice of a miss would give
 (a free way first, pinned ways never). For its lowest rebuilt node
 (``wmask`` 2'b01), a dirty line in that way is moved into the eviction entry

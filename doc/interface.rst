@@ -489,8 +489,8 @@ The engine follows these rules.
    request back.
 
 #. One dirty victim per update walk. A verify walk inserts a node only into a
-   free way, or else into the set's pseudo-LRU way if that way holds a clean
-   line and is not pinned, and otherwise drops it. An
+   free way, or else into a way that holds a clean line, is not pinned and is
+   not the set's most recently used one, and otherwise drops it. An
    update walk from level ``b`` inserts its rebuilt node of level ``b + 1``
    even if the way it takes holds a dirty line. The insert then waits in the
    tree engine until the write of the walk's own line has its B, and the

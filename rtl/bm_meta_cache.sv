@@ -171,7 +171,6 @@ module bm_meta_cache
 
   assign query_line = s1_req_q.line_addr;
   assign query_set = query_line[SET_W-1:0];
-  assign victim_dirty = way_valid[victim_way] && way_dirty[victim_way];
 
   // Decision
 
@@ -325,11 +324,13 @@ module bm_meta_cache
       .query_hit_way_o      (hit_way),
       .victim_found_o       (victim_found),
       .victim_way_o         (victim_way),
+      .victim_dirty_o       (victim_dirty),
       .node_found_o         (node_found),
       .node_way_o           (node_way),
       .reserve_valid_i      (reserve_valid),
       .reserve_way_i        (reserve_way),
       .pinned_i             (set_pinned),
+      .dirty_room_i         (evict_free_found),
       .update_valid_i       (update_valid),
       .update_way_i         (update_way),
       .update_line_valid_i  (update_line_valid),

@@ -33,6 +33,7 @@ module bm_meta_lookup
     output logic        [    WAY_W-1:0]                   query_hit_way_o,
     output logic                                          victim_found_o,
     output logic        [    WAY_W-1:0]                   victim_way_o,
+    output logic                                          victim_dirty_o,
     output logic                                          node_found_o,
     output logic        [    WAY_W-1:0]                   node_way_o,
 
@@ -42,6 +43,9 @@ module bm_meta_lookup
 
     // Ways of the decision stage's set pinned by walks
     input logic [META_WAYS-1:0] pinned_i,
+
+    // An eviction entry is free for a dirty victim
+    input logic dirty_room_i,
 
     // Table update at the decision stage's set
     input logic                           update_valid_i,
@@ -245,52 +249,110 @@ module bm_meta_lookup
     end
   end
 
-  // Victim: a free way first, then the tree pseudo-LRU way, then any usable way. A counter block
-  // is passed over while the set holds a usable MAC line, because evicting it costs a tree walk
-  // and refetching it costs another.
+  // Victim: a free way first. A counter block is passed over while the set holds a usable MAC
+  // line, because evicting it costs a tree walk and refetching it costs another, and a clean MAC
+  // line goes before a dirty one. Without a MAC line a dirty pseudo-LRU way is kept while a
+  // spare way (clean, not the most recently used) can go instead, because every dirty eviction
+  // holds an eviction entry and a walk slot for hundreds of cycles while a clean line leaves at
+  // once. With no eviction entry free, any clean line goes before a dirty choice.
   logic [META_WAYS-1:0] usable_mac;
+  logic [META_WAYS-1:0] usable_clean;
+  logic [META_WAYS-1:0] usable_clean_mac;
+  logic [WAY_W-1:0] mru_way;
+  logic [WAY_W-1:0] sibling_way;
+  logic [WAY_W-1:0] other_way;
+  logic spare_found;
+  logic [WAY_W-1:0] spare_way;
+  logic [WAY_W-1:0] first_way;
+  logic first_dirty;
 
   for (genvar w = 0; w < META_WAYS; w++) begin : g_usable_mac
     assign usable_mac[w] = choosable[w] && (query_cls_o[w] == META_CLASS_MAC);
   end
 
+  assign usable_clean = choosable & query_valid_o & ~query_dirty_o;
+  assign usable_clean_mac = usable_mac & usable_clean;
+
   assign plru_way = query_plru[0] ? {1'b1, query_plru[2]} : {1'b0, query_plru[1]};
+  assign mru_way = query_plru[0] ? {1'b0, !query_plru[1]} : {1'b1, !query_plru[2]};
+  assign sibling_way = {plru_way[1], !plru_way[0]};
+  assign other_way = {mru_way[1], !mru_way[0]};
+
+  // Spare way, nearest the pseudo-LRU end first
+  always_comb begin
+    spare_found = 1'b1;
+    spare_way   = plru_way;
+    if (usable_clean[plru_way]) begin
+      spare_way = plru_way;
+    end else if (usable_clean[sibling_way]) begin
+      spare_way = sibling_way;
+    end else if (usable_clean[other_way]) begin
+      spare_way = other_way;
+    end else begin
+      spare_found = 1'b0;
+    end
+  end
 
   always_comb begin
-    victim_found_o = |choosable;
-    victim_way_o   = plru_way;
+    first_way = plru_way;
     if (|usable_free) begin
       for (int w = META_WAYS - 1; w >= 0; w--) begin
         if (usable_free[w]) begin
-          victim_way_o = WAY_W'(w);
+          first_way = WAY_W'(w);
         end
       end
-    end else if ((|usable_mac) && !usable_mac[plru_way]) begin
-      for (int w = META_WAYS - 1; w >= 0; w--) begin
-        if (usable_mac[w]) begin
-          victim_way_o = WAY_W'(w);
+    end else if (|usable_clean_mac) begin
+      if (!usable_clean_mac[plru_way]) begin
+        for (int w = META_WAYS - 1; w >= 0; w--) begin
+          if (usable_clean_mac[w]) begin
+            first_way = WAY_W'(w);
+          end
         end
       end
+    end else if (|usable_mac) begin
+      if (!usable_mac[plru_way]) begin
+        for (int w = META_WAYS - 1; w >= 0; w--) begin
+          if (usable_mac[w]) begin
+            first_way = WAY_W'(w);
+          end
+        end
+      end
+    end else if (spare_found) begin
+      first_way = spare_way;
     end else if (!choosable[plru_way]) begin
       for (int w = META_WAYS - 1; w >= 0; w--) begin
         if (choosable[w]) begin
-          victim_way_o = WAY_W'(w);
+          first_way = WAY_W'(w);
         end
       end
     end
   end
 
-  // Node insert: a free way, or else the pseudo-LRU way if it holds a clean line. Taking any
-  // clean way pushed out hot counter blocks and MAC lines, and a dirty line is never evicted for
-  // a node, so otherwise the insert is dropped.
-  logic usable_clean_plru;
-
-  assign usable_clean_plru = choosable[plru_way] && query_valid_o[plru_way]
-      && !query_dirty_o[plru_way];
+  assign first_dirty = query_valid_o[first_way] && query_dirty_o[first_way];
 
   always_comb begin
-    node_found_o = (|usable_free) || usable_clean_plru;
-    node_way_o   = plru_way;
+    victim_found_o = |choosable;
+    victim_way_o   = first_way;
+    if (first_dirty && !dirty_room_i && (|usable_clean)) begin
+      victim_way_o = spare_way;
+      if (!spare_found) begin
+        for (int w = META_WAYS - 1; w >= 0; w--) begin
+          if (usable_clean[w]) begin
+            victim_way_o = WAY_W'(w);
+          end
+        end
+      end
+    end
+  end
+
+  assign victim_dirty_o = query_valid_o[victim_way_o] && query_dirty_o[victim_way_o];
+
+  // Node insert: a free way, or else a spare way. Taking any clean way pushed out hot counter
+  // blocks and MAC lines, and a dirty line is never evicted for a node, so otherwise the insert
+  // is dropped.
+  always_comb begin
+    node_found_o = (|usable_free) || spare_found;
+    node_way_o   = spare_way;
     if (|usable_free) begin
       for (int w = META_WAYS - 1; w >= 0; w--) begin
         if (usable_free[w]) begin
