@@ -415,44 +415,56 @@
     return best;
   endfunction
 
-  // Sibling counter blocks both in the eviction buffer, sampled every four cycles until stop
+  // Sibling counter blocks both in the eviction buffer, sampled every four cycles until stop, and
+  // the samples in which the root entry above them was still zero
   int unsigned pair_meetings;
+  int unsigned zero_root_meetings;
 
   task sample_pairs(longint unsigned pages[$], ref bit stop);
+    int top = int'(cfg.depth()) - 1;
     while (!stop) begin
       env.wait_cycles(4);
       if (tree_view == null) continue;
-      foreach (pages[i])
-      if (tree_view.in_evict(
-              cfg.path_line(0, pages[i])
-          ) && tree_view.in_evict(
-              cfg.path_line(0, pages[i] + 1)
-          ))
+      foreach (pages[i]) begin
+        if (!tree_view.in_evict(cfg.path_line(0, pages[i])) ||
+            !tree_view.in_evict(cfg.path_line(0, pages[i] + 1)))
+          continue;
         pair_meetings++;
+        if (tree_view.root_entry(int'(pages[i] >> (3 * top))) == 0) zero_root_meetings++;
+      end
     end
   endtask
 
   // Sibling counter blocks of a fresh region leave the cache together, so that both update walks
   // start from a zero root entry. Each round is a new session, one pair in every root subtree
-  // but the last, which takes the pressure traffic. The pressure writes alternate between pages
-  // whose counter blocks fall in the set of one sibling and in the set of the other, so that
-  // both leave at about the same time.
+  // but the last, which takes the pressure traffic. Dirty counter blocks stay while their set has
+  // a clean or MAC way to give, so we fill each sibling's set with dirty counter blocks of the
+  // last subtree, one write a pass, until both have left. The write of the pair's level-1 node is
+  // held, so the first walk keeps its claims and the root entry stays zero while the second
+  // sibling leaves.
+  localparam int unsigned SIBLING_NODE_HOLD = 2000;
+  localparam int unsigned SIBLING_PASSES = 20;
+
   task tree_wb_siblings_fresh();
     int unsigned close = 0;
     int unsigned pairs = 0;
     int subtrees = int'(cfg.level_nodes(int'(cfg.depth()) - 1));
     longint unsigned subtree = cfg.pages() / 64'(subtrees);
+    longint unsigned floor = 64'(subtrees - 1) * subtree;
     line_t all[$];
     string gaps = "";
     // Limit from the walks and launch attempts the specification allows ahead at this depth, each
-    // walk at the memory model's worst latency
-    set_tree_limit("tree_wb_siblings_fresh");
+    // walk at the memory model's worst latency and the node-write hold
+    set_tree_limit("tree_wb_siblings_fresh", 0, SIBLING_NODE_HOLD);
     pair_meetings = 0;
+    zero_root_meetings = 0;
     for (int round = 0; round < 3; round++) begin
       line_t lines[$];
       longint unsigned pages[$];
       longint first;
       bit stop = 0;
+      int unsigned on_chip_left;
+      int unsigned passes = 0;
       if (round == 0) env.protect();
       else begin
         env.disable_protection();
@@ -467,22 +479,40 @@
         lines.push_back(cfg.page_line(pages[i], 3));
         lines.push_back(cfg.page_line(pages[i] + 1, 3));
       end
+      write_all(lines, 32);
+      foreach (pages[i]) env.mem.line_write_extra[cfg.path_line(1, pages[i])] = SIBLING_NODE_HOLD;
+
       fork
         sample_pairs(pages, stop);
         begin
-          foreach (lines[i]) send(write_line(lines[i], any_id()), 32);
-          for (int k = 0; k < 12; k++) begin
+          do begin
+            on_chip_left = 0;
             foreach (pages[i]) begin
               for (int sibling = 0; sibling < 2; sibling++) begin
-                set_write(cfg.path_line(0, pages[i] + 64'(sibling)), 64'(subtrees - 1) * subtree,
-                          16 * round + k);
+                line_t block = cfg.path_line(0, pages[i] + 64'(sibling));
+                bit dirty;
+                if (!on_chip(block, dirty)) continue;
+                on_chip_left++;
+                set_write(block, floor, 20 * round + passes);
               end
             end
-          end
+            env.wait_cycles(100);
+          end while (on_chip_left > 0 && ++passes < SIBLING_PASSES);
           env.wait_idle();
           stop = 1;
         end
       join
+      env.mem.line_write_extra.delete();
+      on_chip_left = 0;
+      foreach (pages[i]) begin
+        for (int sibling = 0; sibling < 2; sibling++) begin
+          bit dirty;
+          on_chip_left += on_chip(cfg.path_line(0, pages[i] + 64'(sibling)), dirty);
+        end
+      end
+      $display("tree_wb_siblings_fresh round %0d: %0d pressure passes, %0d siblings still on chip",
+               round, passes, on_chip_left);
+
       foreach (pages[i]) begin
         longint gap = pair_gap(pages[i], pages[i] + 1, first);
         pairs++;
@@ -494,14 +524,17 @@
       all = lines;
     end
     $display(
-        "tree_wb_siblings_fresh: cycles between the write-backs of each pair%s, both in the eviction buffer in %0d samples",
-        gaps, pair_meetings);
+        "tree_wb_siblings_fresh: cycles between the write-backs of each pair%s, both in the eviction buffer in %0d samples, %0d of them under a zero root entry",
+        gaps, pair_meetings, zero_root_meetings);
     env.check(pair_meetings > 0 || close > 0, "siblings leave together", $sformatf(
               "%0d samples with both in the eviction buffer, %0d of %0d pairs written within 1000 cycles",
               pair_meetings,
               close,
               pairs
               ));
+    env.check(zero_root_meetings > 0, "both walks from a zero root entry", $sformatf(
+              "%0d samples with both siblings in the eviction buffer under a zero root entry",
+              zero_root_meetings));
     read_all(all);
     check_no_fault("tree_wb_siblings_fresh");
   endtask
