@@ -605,10 +605,18 @@
   // outstanding: both walks need the same nodes at once and one of them reads them. Without claims
   // the two walks would read P2 side by side and one would trust a stale copy. The rule is checked
   // directly as well: never two reads of P or of P2 outstanding at once.
+  //
+  // Page 1's block is brought back by a write, because a clean block is the first choice of a fill
+  // into its set and would be dropped by the traffic that pushes P and P2 out. The push of the
+  // block waits for page 1's write to be answered, so that the write cannot meet the block in the
+  // eviction buffer and take it back.
+  localparam int unsigned CLAIMS_READ_HOLD = 1500;
+
   task tree_wb_model_claims();
     line_t node = cfg.path_line(1, 0);
     line_t upper = cfg.path_line(2, 0);
     line_t block = cfg.path_line(0, 1);
+    line_t block_zero = cfg.path_line(0, 0);
     longint unsigned thrash = cfg.pages() - cfg.pages() / cfg.level_nodes(int'(cfg.depth()) - 1);
     line_t lines[$];
     line_t watched[$];
@@ -618,8 +626,7 @@
     int unsigned double_reads = 0;
     env.protect();
 
-    // A walk's reads of P and P2 are held 1,500 cycles
-    env.set_progress_limit(walk_progress_limit(1500, 0));
+    env.set_progress_limit(walk_progress_limit(CLAIMS_READ_HOLD, 0));
     lines.push_back(cfg.page_line(0, 0));
     lines.push_back(cfg.page_line(1, 0));
     watched = '{node, upper};
@@ -628,45 +635,54 @@
     fork
       watch_owner(watched, stop);
       for (int round = 0; round < 4; round++) begin
-        bit block_on_chip;
+        bit block_dirty;
+        bit block_zero_on_chip;
         bit node_on_chip;
         bit upper_on_chip;
+        int unsigned round_samples = 0;
         write_all(lines);
         push_out(thrash + 64'(1200 * round));
 
         // Page 1's counter block back on chip, then P and P2 pushed out of their sets
-        read_all(lines[1:1]);
+        write_all(lines[1:1]);
         for (int k = 0; k < 8; k++) begin
           set_write(node, cfg.pages() / 2, 8 * round + k);
           set_write(upper, cfg.pages() / 2 + 64'(4096), 8 * round + k);
         end
         env.wait_idle();
         env.wait_engine_quiet(50);
-        block_on_chip = on_chip(block, dirty);
-        node_on_chip  = on_chip(node, dirty);
+        block_dirty = on_chip(block, dirty) && dirty;
+        block_zero_on_chip = on_chip(block_zero, dirty);
+        node_on_chip = on_chip(node, dirty);
         upper_on_chip = on_chip(upper, dirty);
-        $display("tree_wb_model_claims round %0d: block 1 on chip %0d, P %0d, P2 %0d", round,
-                 block_on_chip, node_on_chip, upper_on_chip);
-        if (node_on_chip || upper_on_chip) continue;
+        $display("tree_wb_model_claims round %0d: block 1 dirty on chip %0d, block 0 %0d, P %0d, P2 %0d",
+                 round, block_dirty, block_zero_on_chip, node_on_chip, upper_on_chip);
+        if (!block_dirty || block_zero_on_chip || node_on_chip || upper_on_chip) continue;
         rounds++;
-        env.mem.line_read_extra[node] = 1500;
-        env.mem.line_read_extra[upper] = 1500;
+        env.mem.line_read_extra[node] = CLAIMS_READ_HOLD;
+        env.mem.line_read_extra[upper] = CLAIMS_READ_HOLD;
         send(write_line(lines[0], any_id()));
         env.wait_cycles(20);
         send(write_line(lines[1], any_id()));
         fork
-          model_push(block, '{node, upper}, 12);
           begin
-            longint stop_cycle = env.cycle + 3000;
+            for (int waited = 0; waited < 1000 && write_pending(lines[1]); waited++)
+              env.wait_cycles(1);
+            model_push(block, '{node, upper}, 12);
+          end
+          begin
+            longint stop_cycle = env.cycle + 2 * CLAIMS_READ_HOLD;
             while (env.cycle < stop_cycle) begin
               env.wait_cycles(1);
               if (reads_out(node) > 1 || reads_out(upper) > 1) double_reads++;
               if (tree_view == null || !tree_view.in_evict(block) || !write_pending(lines[0]))
                 continue;
-              if (reads_out(node) > 0 || reads_out(upper) > 0) sequence_seen++;
+              if (reads_out(node) > 0 || reads_out(upper) > 0) round_samples++;
             end
           end
         join
+        $display("tree_wb_model_claims round %0d: sequence in %0d samples", round, round_samples);
+        sequence_seen += round_samples;
         env.wait_idle();
         env.mem.line_read_extra.delete();
         read_all(lines);
@@ -675,7 +691,7 @@
       stop = 1;
     join
     $display(
-        "tree_wb_model_claims: %0d rounds with P and P2 off chip, page 1's block in the eviction buffer and page 0's write waiting while P or P2 was read in %0d samples",
+        "tree_wb_model_claims: %0d rounds with page 1's block dirty and block 0, P and P2 off chip, page 1's block in the eviction buffer and page 0's write waiting while P or P2 was read in %0d samples",
         rounds, sequence_seen);
     env.check(rounds > 0 && sequence_seen > 0, "sequence reached", $sformatf(
               "%0d rounds, %0d samples", rounds, sequence_seen));
