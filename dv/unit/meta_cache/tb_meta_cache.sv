@@ -261,6 +261,27 @@ module tb_meta_cache #(
     env.clients[client].directed.push_back(request);
   endtask
 
+  // Reads of one set, a batch of four at a time from the four clients. Dirty lines stay while a
+  // clean spare way is left, so the misses of a batch must all be in flight before the first fill
+  // is installed: they then own every way and the last of them has to take a dirty line. Slow
+  // memory keeps them in flight.
+  task automatic reads_together(line_addr_t batch[$], string what);
+    int unsigned saved_min;
+    int unsigned saved_max;
+    saved_min = env.memory.latency_min;
+    saved_max = env.memory.latency_max;
+    env.memory.latency_min = 60;
+    env.memory.latency_max = 80;
+    for (int unsigned first = 0; first < batch.size(); first += NUM_META_CLIENTS) begin
+      for (int unsigned k = first; k < first + NUM_META_CLIENTS && k < batch.size(); k++) begin
+        directed(k % NUM_META_CLIENTS, batch[k], META_OP_READ, 2'd0, '0);
+      end
+      wait_for_clients(what);
+    end
+    env.memory.latency_min = saved_min;
+    env.memory.latency_max = saved_max;
+  endtask
+
   function automatic line_addr_t node_line(logic [TAG_W-1:0] tag, logic [SET_W-1:0] set);
     line_addr_t line;
     line = make_line(tag, set);
@@ -476,9 +497,8 @@ module tb_meta_cache #(
       line_addr_t sweep[$];
       sweep.delete();
       class_lines(~base_tag - TAG_W'(SWEEP_TAG), sets_used[s], SWEEP_LINES, 1, sweep);
-      foreach (sweep[k]) directed(0, sweep[k], META_OP_READ, 2'd0, '0);
+      reads_together(sweep, "drain by eviction");
     end
-    wait_for_clients("drain by eviction");
     wait_for_idle("drain by eviction");
     foreach (lines[i]) begin
       if (env.memory.mem.get(lines[i]) != env.sb.expected.get(lines[i])) begin
@@ -546,6 +566,7 @@ module tb_meta_cache #(
       int unsigned writebacks_before;
       int unsigned evicted_before;
       int unsigned node_walks_before;
+      line_addr_t counters_batch[$];
 
       flush_cache();
       node_set = sets_used[0];
@@ -606,8 +627,9 @@ module tb_meta_cache #(
       writebacks_before = writebacks_started;
       evicted_before = seen_node_evicted;
       node_walks_before = env.memory.node_walks;
-      for (int unsigned k = 0; k < 8; k++) directed(0, counters[k], META_OP_READ, 2'd0, '0);
-      wait_for_clients("node eviction");
+      counters_batch.delete();
+      for (int unsigned k = 0; k < 8; k++) counters_batch.push_back(counters[k]);
+      reads_together(counters_batch, "node eviction");
       probe(nodes[0], 0, 1);
       probe(nodes[1], 0, 1);
       wait_for_clients("node eviction");
@@ -746,8 +768,7 @@ module tb_meta_cache #(
       env.memory.update_hold = 1;
       env.memory.aw_percent = 0;
       outstanding_before = env.sb.outstanding_answers;
-      for (int unsigned k = 0; k < 8; k++) directed(0, counters[k], META_OP_READ, 2'd0, '0);
-      wait_for_clients("outstanding line");
+      reads_together(counters, "outstanding line");
       wait_cycles(20);
       probe(dirty[0], 0, 1);
       pin(dirty[0], 2, 1);
@@ -794,8 +815,7 @@ module tb_meta_cache #(
       wait_for_clients("update walk order");
       directed(0, counters[1], META_OP_WRITE, 2'd1, random_word());
       wait_for_clients("update walk order");
-      for (int unsigned k = 2; k < 10; k++) directed(0, counters[k], META_OP_READ, 2'd0, '0);
-      wait_for_clients("update walk order");
+      reads_together(counters[2:9], "update walk order");
       wait_cycles(40);
       first = env.memory.update_levels.size();
       env.memory.update_hold = 0;
@@ -852,8 +872,7 @@ module tb_meta_cache #(
         directed(0, counter[0], META_OP_WRITE, 2'd0, random_word());
         wait_for_clients("update insert");
         env.memory.keep_next = 1;
-        foreach (sweep[k]) directed(0, sweep[k], META_OP_READ, 2'd0, '0);
-        wait_for_clients("update insert");
+        reads_together(sweep, "update insert");
         for (int c = 0; c < 20_000 && !vif.held[0]; c++) @(negedge clk);
         if (!vif.held[0]) env.sb.fail("no eviction entry held for slot 0");
       end
