@@ -37,6 +37,8 @@ package meta_cache_tb_pkg;
     SLOT_PINNED
   } slot_state_e;
 
+  typedef class victim_model;
+
   // Directed node operations give the miss bit they expect, or EITHER
   localparam int EITHER = 2;
 
@@ -698,6 +700,7 @@ package meta_cache_tb_pkg;
 
     int unsigned fills_done;
     int unsigned writebacks_done;
+    victim_model victims;
 
     fill_t walks[$];
     bit walk_active;
@@ -797,6 +800,7 @@ package meta_cache_tb_pkg;
         fill_busy[fill.index] = 1;
         fill.data = mem.get(fill.line);
         fill.err = chance(read_error_percent);
+        if (fill.err && victims != null) victims.lose_line(fill.line);
         fill.err_beat = $urandom_range(BEATS_PER_LINE - 1, 0);
         fill.due = cycle + longint'($urandom_range(latency_max, latency_min));
         fills.push_back(fill);
@@ -817,6 +821,7 @@ package meta_cache_tb_pkg;
         walk_mshr_busy[vif.verify_mshr] = 1;
         fill.data = mem.get(fill.line);
         fill.err = chance(read_error_percent);
+        if (fill.err && victims != null) victims.lose_line(fill.line);
         fill.err_beat = $urandom_range(BEATS_PER_LINE - 1, 0);
         fill.due = cycle + longint'($urandom_range(latency_max, latency_min));
         walks.push_back(fill);
@@ -1011,6 +1016,7 @@ package meta_cache_tb_pkg;
         if (updates[pick].beats == BEATS_PER_LINE && updates[pick].due <= cycle) begin
           update_done = 1;
           update_keep = keep_next;
+          if (keep_next && victims != null) victims.hold(updates[pick].line);
           keep_next = 0;
           update_entry = updates[pick].entry;
           walked[updates[pick].line] = updates[pick].data;
@@ -1030,6 +1036,7 @@ package meta_cache_tb_pkg;
         write_busy[write.index]  = 0;
         write_lines[write.line]  = 0;
         sb.in_buffer[write.line] = 0;
+        if (victims != null) victims.written(write.line, cycle);
         writebacks_done++;
         if (b.resp != AXI_RESP_OKAY) begin
           fault_expect_t fault;
@@ -1037,6 +1044,736 @@ package meta_cache_tb_pkg;
           fault.line = write.line;
           faults.push_back(fault);
         end
+      end
+    endfunction
+  endclass
+
+  // A request leaving the decision stage and what the cache did with it
+  typedef struct {
+    meta_kind_e kind;
+    meta_req_t req;
+    bit install;
+    bit alloc;
+    bit take;
+    bit hit;
+    bit replay;
+    bit merge;
+    bit bounce;
+    bit insert;
+    bit evict;
+    bit patch;
+    bit pin;
+    int victim_way;
+    int insert_way;
+  } decision_t;
+
+  // One set of the victim model. The pseudo-LRU tree is kept as the older half and the older way
+  // of each pair. A flush or reset leaves these bits unknown until a touch sets them, so each has a
+  // known flag.
+  typedef struct {
+    bit valid[META_WAYS];
+    bit dirty[META_WAYS];
+    bit owned[META_WAYS];
+    bit reserved[META_WAYS];
+    int unsigned pins[META_WAYS];
+    meta_class_e cls[META_WAYS];
+    line_addr_t line[META_WAYS];
+    bit older_half;
+    bit older_in_pair[2];
+    bit half_known;
+    bit pair_known[2];
+  } set_model_t;
+
+  localparam int NO_WAY = -1;
+
+  typedef enum int {
+    STEP_FREE,
+    STEP_CLEAN_MAC,
+    STEP_MAC,
+    STEP_SPARE,
+    STEP_PLRU,
+    STEP_CLEAN_FOR_ROOM,
+    STEP_WAIT,
+    STEP_INSERT_FREE,
+    STEP_INSERT_SPARE,
+    STEP_INSERT_DROP,
+    NUM_STEPS
+  } victim_step_e;
+
+  function automatic string step_name(int step);
+    victim_step_e value;
+    value = victim_step_e'(step);
+    return value.name();
+  endfunction
+
+  function automatic int plru_way(set_model_t set);
+    return 2 * int'(set.older_half) + int'(set.older_in_pair[set.older_half]);
+  endfunction
+
+  function automatic bit way_usable(set_model_t set, int way);
+    return !set.owned[way] && !set.reserved[way] && set.pins[way] == 0;
+  endfunction
+
+  function automatic bit way_clean(set_model_t set, int way);
+    return way_usable(set, way) && set.valid[way] && !set.dirty[way];
+  endfunction
+
+  function automatic bit way_mac(set_model_t set, int way);
+    return way_usable(set, way) && set.valid[way] && set.cls[way] == META_CLASS_MAC;
+  endfunction
+
+  function automatic int lowest_mac(set_model_t set, bit clean_only);
+    for (int w = 0; w < META_WAYS; w++) begin
+      if (way_mac(set, w) && !(clean_only && set.dirty[w])) return w;
+    end
+    return NO_WAY;
+  endfunction
+
+  // Spare way: clean, usable and not the most recently used. The three candidates, from the
+  // pseudo-LRU end, are exactly the ways other than the most recently used one.
+  function automatic int spare_way(set_model_t set);
+    int order[3];
+    order[0] = plru_way(set);
+    order[1] = order[0] ^ 1;
+    order[2] = 2 * int'(!set.older_half) + int'(set.older_in_pair[!set.older_half]);
+    foreach (order[k]) begin
+      if (way_clean(set, order[k])) return order[k];
+    end
+    return NO_WAY;
+  endfunction
+
+  // Victim of a miss, or of a verify walk's insert when insert_only is set. Room says that an
+  // eviction entry is free. A dirty way is returned without room only when the set has no usable
+  // clean line, and the step is then STEP_WAIT.
+  function automatic int choose_victim(set_model_t set, bit room, bit insert_only,
+                                       output victim_step_e step);
+    int plru;
+    int choice;
+    int clean;
+
+    // Free way
+    for (int w = 0; w < META_WAYS; w++) begin
+      if (way_usable(set, w) && !set.valid[w]) begin
+        step = insert_only ? STEP_INSERT_FREE : STEP_FREE;
+        return w;
+      end
+    end
+
+    if (insert_only) begin
+      choice = spare_way(set);
+      step = (choice == NO_WAY) ? STEP_INSERT_DROP : STEP_INSERT_SPARE;
+      return choice;
+    end
+
+    // Clean MAC line
+    plru = plru_way(set);
+    choice = lowest_mac(set, 1);
+    if (choice != NO_WAY) begin
+      step = STEP_CLEAN_MAC;
+      return (way_mac(set, plru) && !set.dirty[plru]) ? plru : choice;
+    end
+
+    // Dirty MAC line, spare way, pseudo-LRU way
+    choice = lowest_mac(set, 0);
+    step = STEP_MAC;
+    if (choice != NO_WAY) begin
+      if (way_mac(set, plru)) choice = plru;
+    end else begin
+      choice = spare_way(set);
+      step = STEP_SPARE;
+    end
+    if (choice == NO_WAY) begin
+      step = STEP_PLRU;
+      if (way_usable(set, plru)) begin
+        choice = plru;
+      end else begin
+        for (int w = META_WAYS - 1; w >= 0; w--) if (way_usable(set, w)) choice = w;
+      end
+    end
+    if (choice == NO_WAY) begin
+      step = STEP_WAIT;
+      return NO_WAY;
+    end
+
+    // No free entry for a dirty choice
+    if (set.dirty[choice] && !room) begin
+      clean = spare_way(set);
+      for (int w = 0; w < META_WAYS && clean == NO_WAY; w++) begin
+        if (way_clean(set, w)) clean = w;
+      end
+      if (clean != NO_WAY) begin
+        step = STEP_CLEAN_FOR_ROOM;
+        return clean;
+      end
+      step = STEP_WAIT;
+    end
+    return choice;
+  endfunction
+
+  function automatic void touch(ref set_model_t set, input int way);
+    set.older_half = !way[1];
+    set.older_in_pair[way[1]] = !way[0];
+    set.half_known = 1;
+    set.pair_known[way[1]] = 1;
+  endfunction
+
+  // A line in the eviction buffer. An entry frees a few cycles after its B, or by the install of
+  // a line taken back from it, and until then the model cannot tell whether the decision stage
+  // sees it free.
+  typedef struct {
+    line_addr_t line;
+    bit held;
+    bit leaving;
+    longint free_at;
+  } entry_model_t;
+
+  localparam longint ENTRY_SETTLE = 6;
+  localparam longint TAKE_PENDING = 64'h7fff_ffff_ffff_ffff;
+
+  typedef enum int {
+    ROOM_NONE,
+    ROOM_FREE,
+    ROOM_UNSURE
+  } room_e;
+
+  // Victim model. It follows each request that leaves the decision stage and keeps every set's
+  // lines, dirty bits, owners, pins and pseudo-LRU tree. A way becomes the most recently used when
+  // a request reads or writes it: a hit, a replay, a node probe, pin or patch, and the miss or
+  // insert that takes it. Installs and prefetch hits do not touch it. Each miss, take-back and
+  // node insert is checked against the way that the replacement rule gives. Unknown tree bits and
+  // an unsure free entry are tried both ways. A set behind a failed fill, and every set at the
+  // fail state, is dropped from the model until the next flush or reset.
+  class victim_model;
+    scoreboard sb;
+    int unsigned set_w;
+    set_model_t sets[int unsigned];
+    bit lost[int unsigned];
+    entry_model_t entries[$];
+    bit take_dirty[line_addr_t];
+    int unsigned waiters[line_addr_t];
+
+    bit pin_valid[META_PIN_SLOTS];
+    int unsigned pin_set[META_PIN_SLOTS];
+    int pin_way[META_PIN_SLOTS];
+
+    bit insert_open;
+    int unsigned insert_set;
+    int insert_way;
+    line_addr_t insert_line;
+    int unsigned insert_next;
+    bit moved_insert;
+
+    int unsigned predicted;
+    int unsigned steps[NUM_STEPS];
+
+    function new(scoreboard sb, int unsigned set_w);
+      this.sb = sb;
+      this.set_w = set_w;
+      forget();
+    endfunction
+
+    function void forget();
+      sets.delete();
+      lost.delete();
+      entries.delete();
+      take_dirty.delete();
+      waiters.delete();
+      foreach (pin_valid[p]) pin_valid[p] = 0;
+      insert_open  = 0;
+      moved_insert = 0;
+    endfunction
+
+    function void lose_all();
+      foreach (sets[s]) lost[s] = 1;
+      entries.delete();
+    endfunction
+
+    function void lose_line(line_addr_t line);
+      lost[set_of(line)] = 1;
+    endfunction
+
+    function int unsigned set_of(line_addr_t line);
+      return int'(line & ((line_addr_t'(1) << set_w) - 1));
+    endfunction
+
+    function set_model_t get(int unsigned index);
+      set_model_t set;
+      if (sets.exists(index)) return sets[index];
+      foreach (set.valid[w]) begin
+        set.valid[w] = 0;
+        set.dirty[w] = 0;
+        set.owned[w] = 0;
+        set.reserved[w] = 0;
+        set.pins[w] = 0;
+        set.cls[w] = META_CLASS_MAC;
+        set.line[w] = '0;
+      end
+      set.older_half = 0;
+      set.older_in_pair[0] = 0;
+      set.older_in_pair[1] = 0;
+      set.half_known = 0;
+      set.pair_known[0] = 0;
+      set.pair_known[1] = 0;
+      return set;
+    endfunction
+
+    function int find(set_model_t set, line_addr_t line);
+      for (int w = 0; w < META_WAYS; w++) begin
+        if (set.valid[w] && set.line[w] == line) return w;
+      end
+      return NO_WAY;
+    endfunction
+
+    function string describe(set_model_t set);
+      string text;
+      text = "";
+      for (int w = 0; w < META_WAYS; w++) begin
+        text = {
+          text,
+          $sformatf(
+              " way %0d %s%s%s%s %h %s",
+              w,
+              set.valid[w] ? "V" : "-",
+              set.dirty[w] ? "D" : "-",
+              set.owned[w] ? "O" : set.reserved[w] ? "R" : "-",
+              set.pins[w] != 0 ? "P" : "-",
+              set.line[w],
+              set.cls[w].name()
+          )
+        };
+      end
+      return $sformatf("%s, older half %0d%s, older ways %0d%s %0d%s", text, set.older_half,
+                       set.half_known ? "" : "?", set.older_in_pair[0],
+                       set.pair_known[0] ? "" : "?", set.older_in_pair[1],
+                       set.pair_known[1] ? "" : "?");
+    endfunction
+
+    // Eviction entries
+    function bit buffered(line_addr_t line);
+      foreach (entries[e]) begin
+        if (entries[e].line == line && !entries[e].leaving) return 1;
+      end
+      return 0;
+    endfunction
+
+    function room_e room(longint cycle);
+      int unsigned busy;
+      int unsigned unsure;
+      busy = 0;
+      unsure = 0;
+      foreach (entries[e]) begin
+        if (!entries[e].leaving) busy++;
+        else if (cycle < entries[e].free_at) unsure++;
+      end
+      if (busy + unsure < NUM_EVICT_ENTRIES) return ROOM_FREE;
+      if (busy >= NUM_EVICT_ENTRIES) return ROOM_NONE;
+      return ROOM_UNSURE;
+    endfunction
+
+    function void settle(longint cycle);
+      for (int e = entries.size() - 1; e >= 0; e--) begin
+        if (entries[e].leaving && cycle >= entries[e].free_at) entries.delete(e);
+      end
+    endfunction
+
+    function void enter_buffer(line_addr_t line);
+      entry_model_t entry;
+      entry.line = line;
+      entry.held = 0;
+      entry.leaving = 0;
+      entry.free_at = 0;
+      entries.push_back(entry);
+    endfunction
+
+    function void free_entry(int e, longint cycle);
+      entries[e].held = 0;
+      entries[e].leaving = 1;
+      entries[e].free_at = cycle + ENTRY_SETTLE;
+    endfunction
+
+    // A line taken back leaves its entry once its rows are moved, which ends by its install
+    function void take_back(line_addr_t line);
+      foreach (entries[e]) begin
+        if (entries[e].line == line && !entries[e].leaving) begin
+          entries[e].leaving = 1;
+          entries[e].free_at = TAKE_PENDING;
+          return;
+        end
+      end
+    endfunction
+
+    function void taken_back(line_addr_t line, longint cycle);
+      foreach (entries[e]) begin
+        if (entries[e].line == line && entries[e].free_at == TAKE_PENDING) begin
+          entries[e].free_at = cycle + ENTRY_SETTLE;
+          return;
+        end
+      end
+    endfunction
+
+    function void hold(line_addr_t line);
+      foreach (entries[e]) begin
+        if (entries[e].line == line && !entries[e].leaving) entries[e].held = 1;
+      end
+    endfunction
+
+    // A held entry outlives its B, empty, until an update walk's insert takes or returns it
+    function void written(line_addr_t line, longint cycle);
+      foreach (entries[e]) begin
+        if (entries[e].line == line && !entries[e].leaving) begin
+          if (entries[e].held) entries[e].line = '1;
+          else free_entry(e, cycle);
+          return;
+        end
+      end
+    endfunction
+
+    function int held_entry();
+      foreach (entries[e]) if (entries[e].held && !entries[e].leaving) return e;
+      return -1;
+    endfunction
+
+    // Every way that the rule allows, over the unknown tree bits and an unsure room, as a mask
+    // whose bit META_WAYS stands for no way. Drop_dirty turns a dirty way without room into no
+    // way, as for an update walk's upper inserts.
+    function int unsigned predict(set_model_t set, room_e room_state, bit insert_only,
+                                  bit drop_dirty, output victim_step_e step, output bit exact);
+      int unsigned mask;
+      set_model_t trial;
+      int way;
+      bit free;
+      mask  = 0;
+      exact = set.half_known && set.pair_known[0] && set.pair_known[1] && room_state != ROOM_UNSURE;
+      for (int unsigned combo = 0; combo < 16; combo++) begin
+        if (set.half_known && combo[0]) continue;
+        if (set.pair_known[0] && combo[1]) continue;
+        if (set.pair_known[1] && combo[2]) continue;
+        if (room_state != ROOM_UNSURE && combo[3]) continue;
+        trial = set;
+        if (!set.half_known) trial.older_half = combo[0];
+        if (!set.pair_known[0]) trial.older_in_pair[0] = combo[1];
+        if (!set.pair_known[1]) trial.older_in_pair[1] = combo[2];
+        free = (room_state == ROOM_UNSURE) ? combo[3] : room_state == ROOM_FREE;
+        way  = choose_victim(trial, free, insert_only, step);
+        if (drop_dirty && step == STEP_WAIT) way = NO_WAY;
+        mask |= 1 << ((way == NO_WAY) ? META_WAYS : way);
+      end
+      return mask;
+    endfunction
+
+    // Found is 0 when the cache took no way
+    function void check_choice(string what, line_addr_t line, set_model_t set, room_e room_state,
+                               bit insert_only, bit drop_dirty, bit found, int way);
+      int unsigned mask;
+      victim_step_e step;
+      bit exact;
+      mask = predict(set, room_state, insert_only, drop_dirty, step, exact);
+      sb.checks++;
+      predicted++;
+      if (exact) steps[step]++;
+      if (!mask[found ? way : META_WAYS]) begin
+        sb.fail($sformatf(
+                "%s of line %h took %s, the replacement rule allows %b (%s):%s",
+                what,
+                line,
+                found ? $sformatf("way %0d", way) : "no way",
+                mask,
+                room_state.name(),
+                describe(set)
+                ));
+      end
+    endfunction
+
+    // Pins and the open insert
+    function void release_pin(int unsigned slot);
+      set_model_t set;
+      if (!pin_valid[slot]) return;
+      pin_valid[slot] = 0;
+      if (!sets.exists(pin_set[slot])) return;
+      set = sets[pin_set[slot]];
+      if (set.pins[pin_way[slot]] != 0) set.pins[pin_way[slot]]--;
+      sets[pin_set[slot]] = set;
+    endfunction
+
+    function void close_insert();
+      set_model_t set;
+      if (!insert_open) return;
+      insert_open = 0;
+      set = get(insert_set);
+      set.reserved[insert_way] = 0;
+      sets[insert_set] = set;
+    endfunction
+
+    // The miss register keeps its way until it is installed and every request on it is replayed
+    function void install(decision_t d, longint cycle);
+      set_model_t set;
+      int unsigned index;
+      int way;
+      line_addr_t line;
+      line = d.req.line_addr;
+      index = set_of(line);
+      if (!d.install) return;
+      taken_back(line, cycle);
+      if (lost.exists(index)) return;
+      set = get(index);
+      way = find(set, line);
+      if (way == NO_WAY || !set.owned[way]) begin
+        sb.fail($sformatf("install of line %h, which has no miss in the model:%s", line,
+                          describe(set)));
+        lost[index] = 1;
+        return;
+      end
+      if (!waiters.exists(line) || waiters[line] == 0) begin
+        set.owned[way] = 0;
+        waiters.delete(line);
+      end
+      if (take_dirty.exists(line)) begin
+        set.dirty[way] = 1;
+        take_dirty.delete(line);
+      end
+      sets[index] = set;
+    endfunction
+
+    function void replay(decision_t d);
+      set_model_t set;
+      int unsigned index;
+      int way;
+      line_addr_t line;
+      line = d.req.line_addr;
+      index = set_of(line);
+      if (!d.replay || lost.exists(index)) return;
+      set = get(index);
+      way = find(set, line);
+      if (way == NO_WAY || !waiters.exists(line) || waiters[line] == 0) begin
+        sb.fail($sformatf("replay of line %h, which has no miss in the model:%s", line,
+                          describe(set)));
+        lost[index] = 1;
+        return;
+      end
+      if (d.req.op == META_OP_WRITE) set.dirty[way] = 1;
+      waiters[line]--;
+      if (waiters[line] == 0) begin
+        waiters.delete(line);
+        set.owned[way] = 0;
+      end
+      touch(set, way);
+      sets[index] = set;
+    endfunction
+
+    // Pins, patches and unpins act through the slot, whatever line they name
+    function void slot_op(decision_t d);
+      set_model_t set;
+      int unsigned slot;
+      int unsigned index;
+      int way;
+      slot = int'(d.req.tag[SLOT_W-1:0]);
+      if (d.req.op == META_OP_PIN_PROBE) begin
+        index = set_of(d.req.line_addr);
+        if (!d.pin || lost.exists(index)) return;
+        set = get(index);
+        way = find(set, d.req.line_addr);
+        if (way == NO_WAY || set.owned[way]) begin
+          sb.fail($sformatf("pin on line %h, which the model does not hold:%s", d.req.line_addr,
+                            describe(set)));
+          return;
+        end
+        pin_valid[slot] = 1;
+        pin_set[slot] = index;
+        pin_way[slot] = way;
+        set.pins[way]++;
+        touch(set, way);
+        sets[index] = set;
+        return;
+      end
+      if (d.req.op == META_OP_PATCH && d.patch && pin_valid[slot] && sets.exists(pin_set[slot])) begin
+        set = sets[pin_set[slot]];
+        set.dirty[pin_way[slot]] = 1;
+        touch(set, pin_way[slot]);
+        sets[pin_set[slot]] = set;
+      end
+      release_pin(slot);
+    endfunction
+
+    function void probe(decision_t d);
+      set_model_t set;
+      int unsigned index;
+      int way;
+      index = set_of(d.req.line_addr);
+      if (!d.hit || lost.exists(index)) return;
+      set = get(index);
+      way = find(set, d.req.line_addr);
+      if (way == NO_WAY) return;
+      touch(set, way);
+      sets[index] = set;
+    endfunction
+
+    // Insert words after the first complete the node, or drop the insert when out of order
+    function void insert_word(decision_t d);
+      set_model_t set;
+      if (!insert_open || insert_line != d.req.line_addr || insert_next != int'(d.req.word)) begin
+        close_insert();
+        return;
+      end
+      insert_next++;
+      if (insert_next < BEATS_PER_LINE) return;
+      insert_open = 0;
+      set = get(insert_set);
+      set.reserved[insert_way] = 0;
+      set.valid[insert_way] = 1;
+      set.dirty[insert_way] = 0;
+      set.cls[insert_way] = META_CLASS_TREE;
+      set.line[insert_way] = insert_line;
+      sets[insert_set] = set;
+    endfunction
+
+    // First word of an insert. The way of an insert still open stays reserved for this choice.
+    // A verify walk's insert (wmask 2'b11) takes only a free or spare way, an update walk's takes
+    // the victim of a miss, and its upper nodes (2'b10) move a dirty line only into a free entry.
+    function void insert_first(decision_t d, longint cycle);
+      set_model_t set;
+      int unsigned index;
+      int way;
+      int held;
+      bit insert_only;
+      line_addr_t line;
+      line  = d.req.line_addr;
+      index = set_of(line);
+
+      // The insert that moves a dirty line out stays in the stage until its rows are copied
+      if (moved_insert && insert_open && insert_line == line && insert_next == 1) begin
+        if (!d.evict) moved_insert = 0;
+        return;
+      end
+      if (lost.exists(index)) begin
+        close_insert();
+        return;
+      end
+
+      set = get(index);
+      insert_only = d.req.wmask == 2'b11;
+      if (find(set, line) != NO_WAY || buffered(line)) begin
+        close_insert();
+        if (d.insert) sb.fail($sformatf("insert of line %h, which is on chip or outstanding", line));
+        return;
+      end
+      check_choice("node insert", line, set, room(cycle), insert_only, d.req.wmask == 2'b10,
+                   d.insert, d.insert_way);
+      close_insert();
+      if (!d.insert) return;
+
+      set = get(index);
+      way = d.insert_way;
+      moved_insert = d.evict;
+      held = held_entry();
+      if (set.valid[way] && set.dirty[way]) begin
+        if (!d.evict) begin
+          sb.fail($sformatf("insert of line %h over dirty line %h, which stayed", line,
+                            set.line[way]));
+        end
+        if (d.req.wmask == 2'b01 && held >= 0) begin
+          entries[held].held = 0;
+          entries[held].line = set.line[way];
+        end else begin
+          enter_buffer(set.line[way]);
+        end
+      end else if (d.req.wmask == 2'b01 && held >= 0) begin
+        free_entry(held, cycle);
+      end
+      set.valid[way] = 0;
+      set.dirty[way] = 0;
+      set.reserved[way] = 1;
+      touch(set, way);
+      sets[index] = set;
+      insert_open = 1;
+      insert_set = index;
+      insert_way = way;
+      insert_line = line;
+      insert_next = 1;
+    endfunction
+
+    // Reads, writes and prefetches of the clients
+    function void request(decision_t d, longint cycle);
+      set_model_t set;
+      int unsigned index;
+      int way;
+      line_addr_t line;
+      victim_step_e step;
+      bit exact;
+      line  = d.req.line_addr;
+      index = set_of(line);
+      if (lost.exists(index)) return;
+      set = get(index);
+      way = find(set, line);
+
+      if (d.merge) begin
+        if (waiters.exists(line)) waiters[line]++;
+        return;
+      end
+
+      // A miss that waits for an entry is counted, because the rule decides it too
+      if (d.bounce) begin
+        if (way == NO_WAY && !buffered(line)) begin
+          void'(predict(set, room(cycle), 0, 0, step, exact));
+          if (exact && step == STEP_WAIT) steps[STEP_WAIT]++;
+        end
+        return;
+      end
+
+      if (d.alloc || d.take) begin
+        if (way != NO_WAY) begin
+          sb.fail($sformatf("%s of line %h missed, but the model holds it in way %0d:%s",
+                            d.req.op.name(), line, way, describe(set)));
+          lost[index] = 1;
+          return;
+        end
+        check_choice(d.take ? "take-back" : "miss", line, set, room(cycle), 0, 0, 1,
+                     d.victim_way);
+        way = d.victim_way;
+        if (set.valid[way] && set.dirty[way]) enter_buffer(set.line[way]);
+        if (d.take) begin
+          take_back(line);
+          take_dirty[line] = 1;
+        end
+        set.valid[way] = 1;
+        set.owned[way] = 1;
+        set.dirty[way] = 0;
+        set.cls[way] = d.req.cls;
+        set.line[way] = line;
+        waiters[line] = (d.req.op == META_OP_PREFETCH) ? 0 : 1;
+        touch(set, way);
+        sets[index] = set;
+        return;
+      end
+
+      if (d.hit) begin
+        if (way == NO_WAY || set.owned[way]) begin
+          sb.fail($sformatf("%s of line %h hit, but the model does not hold it:%s",
+                            d.req.op.name(), line, describe(set)));
+          lost[index] = 1;
+          return;
+        end
+        if (d.req.op == META_OP_WRITE) set.dirty[way] = 1;
+        touch(set, way);
+        sets[index] = set;
+      end
+    endfunction
+
+    function void decide(decision_t d, longint cycle);
+      settle(cycle);
+      if (d.kind == META_KIND_INSTALL) begin
+        install(d, cycle);
+      end else if (d.kind == META_KIND_REPLAY) begin
+        replay(d);
+      end else begin
+        unique case (d.req.op)
+          META_OP_PIN_PROBE, META_OP_PATCH, META_OP_UNPIN: slot_op(d);
+          META_OP_PROBE: probe(d);
+          META_OP_INSERT: begin
+            if (d.req.word == 0) insert_first(d, cycle);
+            else insert_word(d);
+          end
+          default: request(d, cycle);
+        endcase
       end
     endfunction
   endclass
@@ -1103,6 +1840,7 @@ package meta_cache_tb_pkg;
       memory.forget();
       sb.forget_uses();
       sb.node_forget();
+      if (memory.victims != null) memory.victims.forget();
       sb.expected.lines = memory.mem.lines;
     endfunction
   endclass

@@ -179,6 +179,30 @@ module tb_meta_cache #(
     end
   end
 
+  // Victim model, fed with every request that leaves the decision stage. An update insert that
+  // moves a dirty line out commits the move while it still waits in the stage.
+  always @(negedge clk) begin
+    if (vif.rst_n && env != null && dut.s1_valid_q && (dut.s1_leave || dut.commit_evict)) begin
+      decision_t decision;
+      decision.kind = dut.s1_kind_q;
+      decision.req = dut.s1_req_q;
+      decision.install = dut.commit_install;
+      decision.alloc = dut.commit_alloc;
+      decision.take = dut.commit_take;
+      decision.hit = dut.u_decide.commit_hit;
+      decision.replay = dut.commit_replay;
+      decision.merge = dut.commit_merge;
+      decision.bounce = dut.commit_bounce;
+      decision.insert = dut.u_decide.commit_insert || dut.commit_evict;
+      decision.evict = dut.commit_evict;
+      decision.patch = dut.u_decide.commit_patch;
+      decision.pin = dut.pin_set;
+      decision.victim_way = int'(dut.victim_way);
+      decision.insert_way = int'(dut.u_decide.insert_way);
+      env.memory.victims.decide(decision, env.cycle);
+    end
+  end
+
   line_addr_t lines[$];
   line_addr_t node_lines[$];
   logic [SET_W-1:0] sets_used[$];
@@ -368,6 +392,7 @@ module tb_meta_cache #(
     @(negedge clk);
     vif.flush = 1'b1;
     env.sb.node_forget();
+    env.memory.victims.forget();
     @(negedge clk);
     vif.flush = 1'b0;
   endtask
@@ -405,6 +430,7 @@ module tb_meta_cache #(
     line_data_t memory_line;
 
     env = new(vif);
+    env.memory.victims = new(env.sb, SET_W);
     vif.rst_n = 1'b0;
     vif.flush = 1'b0;
     vif.fail = 1'b0;
@@ -904,6 +930,108 @@ module tb_meta_cache #(
       report("update insert moves a dirty victim out");
     end
 
+    // Victim choice while the eviction buffer is full: a dirty choice gives way to any clean line,
+    // and a miss whose set holds only dirty lines waits for an entry
+    begin
+      line_addr_t counters[$];
+      line_addr_t macs[$];
+      line_addr_t spares[$];
+      logic [SET_W-1:0] test_set;
+      logic [SET_W-1:0] spare_set;
+      bit dirty;
+      bit [511:0] data;
+
+      flush_cache();
+      test_set  = sets_used[0];
+      spare_set = sets_used[3];
+      class_lines(base_tag + TAG_W'(DIRECTED_DATA_TAG + 140), test_set, 7, 1, counters);
+      class_lines(base_tag + TAG_W'(DIRECTED_DATA_TAG + 160), spare_set, 2, 0, macs);
+      class_lines(base_tag + TAG_W'(DIRECTED_DATA_TAG + 160), spare_set, 3, 1, spares);
+
+      // Three dirty counter blocks and a clean one, read last
+      for (int unsigned k = 0; k < 3; k++) begin
+        directed(0, counters[k], META_OP_WRITE, 2'(k), random_word());
+      end
+      directed(0, counters[3], META_OP_READ, 2'd0, '0);
+
+      // Two dirty MAC lines and two clean counter blocks
+      foreach (macs[k]) directed(1, macs[k], META_OP_WRITE, 2'd1, random_word());
+      directed(1, spares[0], META_OP_READ, 2'd0, '0);
+      directed(1, spares[1], META_OP_READ, 2'd0, '0);
+      wait_for_clients("no free entry");
+
+      // Eight dirty MAC lines fill the buffer while memory takes no AW. They are written before
+      // the AW stops, because no fill was seen to start while a write-back waited for its AW, and
+      // the sweep reads counter blocks, which come through the tree port.
+      for (int unsigned s = 1; s <= 2; s++) begin
+        line_addr_t written[$];
+        written.delete();
+        class_lines(base_tag + TAG_W'(DIRECTED_DATA_TAG + 180), sets_used[s], META_WAYS, 0,
+                    written);
+        foreach (written[k]) directed(2, written[k], META_OP_WRITE, 2'd0, random_word());
+      end
+      wait_for_clients("no free entry");
+      env.memory.aw_percent = 0;
+      env.memory.update_hold = 1;
+      for (int unsigned s = 1; s <= 2; s++) begin
+        line_addr_t sweep[$];
+        sweep.delete();
+        class_lines(base_tag + TAG_W'(DIRECTED_DATA_TAG + 200), sets_used[s], META_WAYS, 1, sweep);
+        foreach (sweep[k]) directed(2, sweep[k], META_OP_READ, 2'd0, '0);
+      end
+      wait_for_clients("no free entry");
+      wait_cycles(20);
+      if (env.memory.victims.room(env.cycle) != ROOM_NONE) begin
+        env.sb.fail("the eviction buffer did not fill");
+      end
+
+      // The clean line goes although it is the most recently used
+      directed(0, counters[4], META_OP_READ, 2'd0, '0);
+      wait_for_clients("no free entry");
+      if (dut.u_tb_meta_view.get_line(counters[3], dirty, data)) begin
+        env.sb.fail("the clean counter block stayed while the buffer was full");
+      end
+      if (dirty_ways(test_set) != 3) begin
+        env.sb.fail($sformatf("%0d dirty ways after a miss with no free entry",
+                              dirty_ways(test_set)));
+      end
+
+      // A dirty MAC line stays, and the spare way goes instead
+      directed(1, spares[2], META_OP_READ, 2'd0, '0);
+      wait_for_clients("no free entry");
+      if (dut.u_tb_meta_view.get_line(spares[0], dirty, data)) begin
+        env.sb.fail("the spare way stayed while the buffer was full");
+      end
+      foreach (macs[k]) begin
+        if (!dut.u_tb_meta_view.get_line(macs[k], dirty, data) || !dirty) begin
+          env.sb.fail($sformatf("dirty MAC line %h left while the buffer was full", macs[k]));
+        end
+      end
+
+      // With every way dirty the miss waits for a free entry
+      directed(0, counters[5], META_OP_WRITE, 2'd1, random_word());
+      wait_for_clients("no free entry");
+      directed(0, counters[6], META_OP_READ, 2'd0, '0);
+      wait_cycles(300);
+      if (env.clients[0].outstanding + env.clients[0].directed.size() == 0) begin
+        env.sb.fail("a miss went ahead with every way dirty and no free entry");
+      end
+      if (dirty_ways(test_set) != META_WAYS) begin
+        env.sb.fail($sformatf("%0d dirty ways before the entries free", dirty_ways(test_set)));
+      end
+      env.memory.aw_percent = 100;
+      env.memory.update_hold = 0;
+      wait_for_clients("no free entry");
+      wait_for_idle("no free entry");
+      if (dirty_ways(test_set) != META_WAYS - 1) begin
+        env.sb.fail($sformatf("%0d dirty ways after the waiting miss", dirty_ways(test_set)));
+      end
+      memory_knobs(0);
+      flush_cache();
+      env.sb.expected.lines = env.memory.mem.lines;
+      report("victim choice with the eviction buffer full");
+    end
+
     // A flush drops a dirty line without writing it back
     directed(1, lines[1], META_OP_WRITE, 2'd2, random_word());
     wait_for_clients("flush");
@@ -941,6 +1069,7 @@ module tb_meta_cache #(
       wait_for_clients("fail state");
       @(negedge clk);
       vif.fail = 1'b1;
+      env.memory.victims.lose_all();
       #1;
       started = writebacks_started + int'(vif.aw_valid);
       dropped = 0;
@@ -972,6 +1101,11 @@ module tb_meta_cache #(
         env.sb.outstanding_answers == 0 || env.memory.free_pulses == 0) begin
       env.sb.fail("a stimulus case was never reached");
     end
+    for (int k = 0; k < NUM_STEPS; k++) begin
+      if (env.memory.victims.steps[k] == 0) begin
+        env.sb.fail($sformatf("no exact victim choice by %s", step_name(k)));
+      end
+    end
     report("stimulus coverage");
 
     $display("cache %0d KiB: %0d checks, %0d fills, %0d write-backs", CACHE_KB, env.sb.checks,
@@ -991,6 +1125,10 @@ module tb_meta_cache #(
     $display("node update walks %0d, outstanding answers %0d, free pulses %0d",
              env.memory.node_walks, env.sb.outstanding_answers, env.memory.free_pulses);
     $display("fastest read, request offered to response: %0d cycles", env.clients[0].fastest_read);
+    $display("victim choices %0d, exact ones by step:", env.memory.victims.predicted);
+    for (int k = 0; k < NUM_STEPS; k++) begin
+      $display("  %s %0d", step_name(k), env.memory.victims.steps[k]);
+    end
     if (failed_groups == 0) begin
       $display("PASS tb_meta_cache");
     end else begin
