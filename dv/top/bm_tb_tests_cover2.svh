@@ -362,13 +362,7 @@ task ctr_write_refill_error();
     line_data_t data;
     longint start;
 
-    // Block and MAC line on chip, clean, from a read of the neighbour
-    send(read_line(target ^ 34'd1, 6'd1));
-    env.wait_idle();
-    env.wait_memory_quiet();
-    block_clean = tree_view.get_line(block, dirty, data) && !dirty;
-    mac_on_chip = tree_view.get_line(mac, dirty, data);
-    if (meta_set(mac) == set || !block_clean || !mac_on_chip) begin
+    if (meta_set(mac) == set) begin
       skipped++;
       continue;
     end
@@ -389,7 +383,17 @@ task ctr_write_refill_error();
       if (held) break;
       env.wait_cycles(1);
     end
-    if (!held || !tree_view.get_line(block, dirty, data)) begin
+
+    // Block and MAC line on chip, clean, from a read of the neighbour. The block comes in after
+    // the held fills because a clean block that is not the most recently used way would be
+    // their victim, and then it sits in the only way of the set that a miss may take.
+    send(read_line(target ^ 34'd1, 6'd1));
+    refill_settle(3, 3000);
+    block_clean = tree_view.get_line(block, dirty, data) && !dirty;
+    mac_on_chip = tree_view.get_line(mac, dirty, data);
+    if (!held || !block_clean || !mac_on_chip) begin
+      $display("%s skipped: fills held %0d, block clean on chip %0d, MAC line on chip %0d", round,
+               held, block_clean, mac_on_chip);
       skipped++;
       env.mem.hold_r_line.delete();
       env.wait_idle();
