@@ -63,19 +63,26 @@
   endfunction
 
   // The sequence that the protocol model finds when an ancestor's update walk does not inherit
-  // the age of the request it blocks. P is the level-1 node over pages 0 and 1 and O a write to
+  // the age of the request it blocks. P is the level-1 node over pages 0 to 7 and O a write to
   // page 0 whose counter block is off chip. Four verify walks with held block reads go first, so
   // O waits. Reads of six more pages follow O, so that newer walks compete for O's allowance.
   // P, dirty on chip, is then pushed out by misses in its set, so its update request is newer
   // than O and O's probe meets P outstanding. P's walk must start ahead of O, and O's walk only
   // after P's B. The ports do not show whether O was the oldest when P's walk started, so the
   // test reports how many newer walks read their counter blocks before P was written.
+  //
+  // The cache keeps a dirty line while its set has a clean way to spare, so P leaves only once
+  // misses in flight own the other three ways. In the 4 KiB build P sits in set 0 together with
+  // O's MAC line and those of the six reads (line 5 of even pages), and the full writes after
+  // them add counter blocks of set 0.
   task tree_age_inherit();
     line_t node = cfg.path_line(1, 0);
     line_t block = cfg.path_line(0, 0);
-    line_t sibling = cfg.path_line(0, 1);
     longint unsigned thrash = cfg.pages() - cfg.pages() / cfg.level_nodes(int'(cfg.depth()) - 1);
     longint unsigned quarter = cfg.pages() / 4;
+    // At 16 GiB the level-5 node over pages / 2 + quarter / 2 falls into P's set, so the pages
+    // that push P's children out start one level-5 node later
+    longint unsigned far = cfg.pages() / 2 + quarter / 2 + cfg.pages() / 128;
     int unsigned hold = 2000;
     int unsigned node_hold = 600;
     line_t lines[$];
@@ -87,8 +94,7 @@
     int unsigned in_order = 0;
     env.set_progress_limit(age_limit(4 * hold + node_hold));
     env.protect();
-    lines.push_back(cfg.page_line(0, 0));
-    lines.push_back(cfg.page_line(1, 0));
+    for (int child = 0; child < 8; child++) lines.push_back(cfg.page_line(64'(child), 0));
 
     // Holders in the three quarters of the region that P is not in, two of them in one quarter
     // under different level-3 nodes, so that the four walks claim no common node below level 4.
@@ -108,30 +114,33 @@
       bit kept = 0;
       int unsigned held = 0;
       int unsigned ahead = 0;
+      int unsigned children = 0;
       longint start;
       longint sent;
       longint left = -1;
       bm_tb_mem_read fill;
       bm_tb_mem_write node_write;
 
-      // Clean cache, then P on chip from page 1's fill and patched dirty by its block's walk
+      // Clean cache, then P dirty on chip from the update walk of a child pushed out. A child's
+      // walk that finds P off chip rebuilds it and keeps it clean, so children are pushed out
+      // one after another until P is dirty.
       push_out(thrash + 64'(1200 * round));
-      send(write_line(lines[1], any_id()));
-      env.wait_idle();
-      for (int k = 0; k < 8; k++)
-      send(write_line(
-           clear_line(
-               node, sibling, 1, cfg.pages() / 2 + quarter / 2, 1, 13, 8 * round + k
-           ),
-           any_id()
-           ), 32);
-      env.wait_idle();
-      env.wait_engine_quiet(50);
+      for (int child = 1; child < 8 && !(on_chip(node, dirty) && dirty); child++) begin
+        line_t child_block = cfg.path_line(0, child);
+        children++;
+        send(write_line(lines[child], any_id()));
+        env.wait_idle();
+        for (int k = 0; k < 8; k++)
+        send(write_line(clear_line(node, child_block, 1, far, 1, 13, 8 * round + k), any_id()),
+             32);
+        env.wait_idle();
+        env.wait_engine_quiet(50);
+      end
       node_on_chip  = on_chip(node, node_dirty);
       block_on_chip = on_chip(block, dirty);
       $display(
-          "tree_age_inherit round %0d: P on chip %0d dirty %0d, block 0 on chip %0d, block 1 %0d",
-          round, node_on_chip, node_dirty, block_on_chip, on_chip(sibling, dirty));
+          "tree_age_inherit round %0d: P on chip %0d dirty %0d after %0d children, block 0 on chip %0d",
+          round, node_on_chip, node_dirty, children, block_on_chip);
       if (!node_on_chip || !node_dirty || block_on_chip) continue;
       patched++;
 
