@@ -82,7 +82,7 @@
     longint unsigned quarter = cfg.pages() / 4;
     // At 16 GiB the level-5 node over pages / 2 + quarter / 2 falls into P's set, so the pages
     // that push P's children out start one level-5 node later
-    longint unsigned far = cfg.pages() / 2 + quarter / 2 + cfg.pages() / 128;
+    longint unsigned push_first = cfg.pages() / 2 + quarter / 2 + cfg.pages() / 128;
     int unsigned hold = 2000;
     int unsigned node_hold = 600;
     line_t lines[$];
@@ -126,13 +126,13 @@
       // one after another until P is dirty.
       push_out(thrash + 64'(1200 * round));
       for (int child = 1; child < 8 && !(on_chip(node, dirty) && dirty); child++) begin
-        line_t child_block = cfg.path_line(0, child);
+        line_t child_block = cfg.path_line(0, 64'(child));
         children++;
         send(write_line(lines[child], any_id()));
         env.wait_idle();
         for (int k = 0; k < 8; k++)
-        send(write_line(clear_line(node, child_block, 1, far, 1, 13, 8 * round + k), any_id()),
-             32);
+        send(write_line(clear_line(node, child_block, 1, push_first, 1, 13, 8 * round + k),
+                        any_id()), 32);
         env.wait_idle();
         env.wait_engine_quiet(50);
       end
