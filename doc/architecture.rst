@@ -285,7 +285,9 @@ line, a dirty pseudo-LRU way is passed over for a spare way, which holds a
 clean line and is not the most recently used way. The spare ways are tried
 from the pseudo-LRU end: the pseudo-LRU way's sibling in the tree, then the
 other half's older way. When no eviction entry is free and the choice so far
-is dirty, any clean line goes instead. Each dirty eviction holds an eviction
+is a dirty MAC line, a spare way goes instead. The most recently used way is
+never taken for a clean line, because it is often the node a walk has just
+inserted. Each dirty eviction holds an eviction
 entry and one of the four walk slots for several hundred cycles, while a clean
 line leaves at once. A stream that starts while the cache is full of other
 pages' dirty lines would otherwise push those lines out one per fill, fill the
