@@ -387,11 +387,17 @@ walk's read and its patch loses nothing.
        write traffic that way usually holds a dirty MAC line, so verified
        nodes were dropped although the set had a clean way.
      - low
-     - Not changed. Letting an insert take any clean way pushed hot counter
-       blocks out and doubled the update walks of ``r12``, so an insert takes
-       a free way, or else the pseudo-LRU way only if it is clean. The
-       specification now states exactly this rule.
-     - metadata cache testbench, ``tree_cached_walk``, ``meta_back_to_back_miss``
+     - Changed with the spare-way rule. A verify walk's insert takes a free
+       way, or else a way with a clean line that is not pinned, not held for
+       a fill and not the set's most recently used way, and is dropped
+       otherwise. It never pushes a dirty line out. An update walk's insert
+       takes the way that a miss would get. Under this rule ``r12`` keeps as
+       many counter hits as before and makes slightly fewer memory writes
+       (V1), so the loss of hot counter blocks that an earlier wider rule
+       showed does not recur. Rule 5 of the specification states the verify
+       rule.
+     - ``tree_cached_walk``, ``meta_back_to_back_miss``, the cache
+       testbench's insert groups (V5)
    * - N3
      - The specification said that a changed memory copy of an on-chip node
        is found once the node has left the cache. An update walk through the
@@ -796,7 +802,8 @@ who had only the requirements and the documents worked cases through them.
 F1, F3, F4 and F6 changed the specification, F4 after a reading of the
 tracker's read path. F5 does not hold, because the sequencer sends one line
 write at a time and its next AW follows the last W beat of the one before.
-F2 and F7 keep the rules as they are.
+F2 keeps its rule as it is. F7 kept the old insert rule, which the
+spare-way rule has since replaced (N2).
 
 .. list-table::
    :header-rows: 1
@@ -861,7 +868,151 @@ F2 and F7 keep the rules as they are.
      - Review row N2 said an insert takes only the pseudo-LRU way, and
        ``r12`` was not measured again under the wider insert rule.
      - low
-     - The wider rule was taken back, because two tree tests lost the
-       sequences they build, so N2 holds again, and the tree's rule 5 names
-       the pseudo-LRU way.
-     - ``tree_wb_model_outstanding``, ``tree_progress_oldest_update``
+     - The wider rule was first taken back, because two tree tests lost the
+       sequences they build. It has since returned as the spare-way rule,
+       which also spares the set's most recently used way, and N2 and rule 5
+       now describe it. ``r12`` was measured on seven seeds under both rules
+       (V1). ``tree_wb_model_outstanding`` builds its sequence in 4 of 4
+       rounds on seed 145 and in 2 of 3 on seed 146, where round 0 now finds
+       P off chip (3 of 3 before), and ``tree_progress_oldest_update`` passes
+       on seeds 153 to 156 with its blocker walks held as before.
+     - ``tree_wb_model_outstanding``, ``tree_progress_oldest_update``, ``r12``
+
+Review of the spare-way replacement rule
+----------------------------------------
+
+The victim of a miss is now a free way, else a clean MAC line, else a dirty
+MAC line, else a spare way (a usable way with a clean line that is not the
+set's most recently used way), else the pseudo-LRU way. When that choice is
+dirty and no eviction entry is free, any usable clean line goes instead. A
+verify walk's insert takes a free way or a spare way and is dropped
+otherwise, and an update walk's insert takes what a miss would get. A
+reviewer who had only the requirements, the microarchitecture and the
+specification worked cases through the change, without the RTL or the
+testbench. We ran the listed tests and more seeds of ``r12`` with and
+without the change, and the cold streams with it.
+
+No rule of the specification needs a dirty line to leave the cache. Write
+order, the walk and attempt bounds, the fail state, leaving protected mode
+and reset all hold with dirty lines that stay, because the block never has
+to write them back. A set whose usable ways all hold dirty lines, or that
+has no usable way because its ways are pinned, held for fills or reserved,
+behaves as before. A dirty victim still needs a free entry, a miss with no
+usable way waits until one is released, and an insert that finds no way it
+may take is dropped. The held entry of an update walk does not count as
+free, so the last step sends the walk's lowest insert to a clean line where
+there is one, and the held entry goes back to the pool at that insert's
+first row as before. V1 to V6 are what we could show. None is fixed yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - ``r12`` (16 KiB cache, 64 MiB region) is listed on seed 23 alone,
+       where the counter-hit p99 is 6 cycles with the spare-way rule and 7
+       without it. On seeds 25 to 30 the spare-way rule gives 44, 48, 9, 7,
+       18 and 12 cycles, and the rule before it 7, 7, 307, 26, 28 and 7. The
+       figure depends on the seed far more than on the rule, and the limit
+       of 6 is missed on most seeds with either rule. The hits themselves do
+       not change (871 to 887 of 1,000 reads, against 870 to 891), and the
+       spare-way rule makes about 20 fewer memory writes a run (of about
+       2,250).
+     - medium
+     - Not caused by this change. Open: ``r12`` should run on several seeds,
+       and the known issue should give the spread rather than the figure of
+       seed 23.
+     - ``r12`` seeds 23 and 25 to 30 (only 23 is listed)
+   * - V2
+     - A dirty line that is never touched again stays as long as its set has
+       a spare way. Take a set without MAC lines holding dirty counter
+       blocks D1 and D2 and clean ones A and B, with eviction entries free,
+       and reads cycling over A, B and a third block X of the same set. X
+       misses while B is the most recently used way, so A goes. A then takes
+       B's way, B takes X's, and every read from then on misses, each with a
+       verify walk. Plain pseudo-LRU writes one of the dirty lines back once
+       and then hits on every read. In ``tree_wb_model_outstanding`` (seed
+       145, 4 KiB cache) 26 to 36 of the 55 to 57 lines on chip are dirty at
+       the end of a round, against 12 to 22 before.
+     - medium
+     - Open. We propose passing a dirty pseudo-LRU way over only while the
+       eviction buffer is short of free entries (fewer than half, say),
+       which is the case the rule was made for, so that an idle dirty line
+       still leaves in pseudo-LRU order under light traffic.
+     - none yet
+   * - V3
+     - The last step falls back to the lowest-index clean line even when it
+       is the most recently used way, and an update walk's inserts go
+       through it. Take P3's case at ``s = 26`` with a 16 KiB cache and the
+       set taken from the low bits of the line address. The dirty counter
+       blocks of pages 0 to 7 fill the eviction buffer under off-chip
+       level-1 node 0. Level-1 node 0 and level-2 node 0 map to one set
+       (level 1 has 2,048 nodes, a multiple of the 64 sets), whose four ways
+       hold dirty lines. The first walk inserts the level-1 node and moves a
+       dirty line into its held entry, so no entry is free. If its level-2
+       insert comes next, that choice is dirty, and the last step gives it
+       the only clean line, the level-1 node just inserted. The next sibling
+       then reads and rebuilds the level-1 node again. Before the change the
+       level-2 insert could only push out the dirty pseudo-LRU way and was
+       dropped. A miss into that set while the buffer is full takes the
+       level-1 node in the same way, where before it waited for an entry.
+     - low
+     - Open. We propose that the last step take only a spare way, never the
+       most recently used one. The upper insert is then dropped and the miss
+       waits, as before. The specification's figure for eight dirty siblings
+       already allows for a level-1 node that is evicted clean.
+     - none yet
+   * - V4
+     - The microarchitecture gives two verify-insert rules. The metadata
+       cache section lets the insert take a spare way, and the tree engine's
+       Inserts paragraph still allows only a free way or a clean pseudo-LRU
+       way. In a set whose pseudo-LRU way is dirty and whose sibling way is
+       clean and not the most recently used, the first inserts the node and
+       the second drops it. The cache section lists the spare ways from the
+       pseudo-LRU way's sibling, which leaves open whether a clean
+       pseudo-LRU way is one. Its sentence on keeping a stricter rule for
+       verify walks, because letting them evict pushed hot counter blocks
+       out, gives N2's old reason against the rule that is now in place.
+     - low
+     - Open. The Inserts paragraph should refer to the cache section, the
+       spare ways should be listed from the pseudo-LRU way itself, and the
+       sentence on the stricter rule should go.
+     - documents only
+   * - V5
+     - The unit testbenches push dirty lines out with read traffic, which
+       now leaves them on chip. The cache testbench fails five groups on
+       each of its seeds 1 to 3 (a dirty node written back after its walk,
+       an outstanding node, update walks highest first, an update insert
+       moving a dirty victim out, stimulus coverage), and "memory consistent
+       after drain" as well on seed 3. The tree engine testbench
+       fails 25 of its 34 groups on each seed, with lookups answered without
+       the error they expect and dirty lines left after its drain. Both
+       passed on every seed before the change, so the rows that cite them
+       (R5, R9, M3, M5, N1 and N2) lose that cover.
+     - high
+     - Open. The groups must push dirty lines out with traffic that leaves
+       no spare way, such as several misses in flight to one set or more
+       dirty lines than ways, before the change lands.
+     - cache and tree engine testbenches, seeds 1 to 3
+   * - V6
+     - The microarchitecture says that without the rule the cold stream of
+       ``throughput_cold`` stayed below 80% of the port, which reads as if
+       it now reaches 80%. With the rule ``throughput_cold`` gives 81.4,
+       79.5, 79.6, 79.1, 79.2, 80.0, 78.6 and just under 80.0% on seeds 101
+       to 108 (74.8 to 78.3% before), so six seeds still miss, and
+       ``throughput_cold_pages`` gives 80.4, 81.0, 79.8 and 81.1% on seeds
+       111 to 114 (76.1 to 78.8% before). The README and the known-failures
+       list still describe the rule as tried and not kept, with the figures
+       from before it, and the known failure of ``r12`` names a p99 of 7
+       cycles that seed 23 no longer gives.
+     - low
+     - Open. The microarchitecture should give the measured spread and say
+       that the target is still missed on most seeds, and the README and
+       the known-failures list should follow the change.
+     - ``throughput_cold`` seeds 101 to 108, ``throughput_cold_pages``
+       seeds 111 to 114
