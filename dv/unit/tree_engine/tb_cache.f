@@ -28,6 +28,7 @@ rtl/bm_mac_check.sv
 rtl/bm_mac_engine.sv
 dv/checkers/bm_meta_cache_checker.sv
 dv/checkers/bm_meta_cache_bind.sv
+dv/top/bm_tb_meta_view.sv
 dv/checkers/bm_tree_engine_checker.sv
 dv/checkers/bm_tree_engine_bind.sv
 dv/checkers/bm_tree_progress_checker.sv

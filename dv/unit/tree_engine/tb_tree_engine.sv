@@ -9,6 +9,9 @@ module tb_tree_engine #(
 
   localparam int unsigned SETS = CACHE_KB * 1024 / (LINE_BYTES * META_WAYS);
   localparam int unsigned SWEEP_LINES = 2 * META_WAYS;
+  localparam int unsigned SWEEP_LATENCY_MIN = 60;
+  localparam int unsigned SWEEP_LATENCY_MAX = 100;
+  localparam int unsigned BURST_SETS = 3;
   localparam int unsigned WAIT_LIMIT = 400000;
   localparam int unsigned RANDOM_PAGES = 40;
   localparam int unsigned RANDOM_REQUESTS = 1500;
@@ -338,6 +341,9 @@ module tb_tree_engine #(
   int unsigned concurrent_cycles;
   int unsigned node_hits;
   int unsigned most_walks;
+  int unsigned sweep_rounds[int unsigned];
+  bit watch_evict;
+  int unsigned evict_peak;
 
   function automatic logic [AXI_DATA_W-1:0] expected_word(line_addr_t line,
                                                           logic [BEAT_W-1:0] word);
@@ -353,6 +359,16 @@ module tb_tree_engine #(
     data = contents.exists(line) ? contents[line] : '0;
     data[word] = value;
     contents[line] = data;
+  endfunction
+
+  function automatic int unsigned evict_busy();
+    int unsigned count;
+    count = 0;
+    for (int unsigned e = 0; e < NUM_EVICT_ENTRIES; e++) begin
+      line_addr_t entry_line;
+      count += int'(u_cache.u_tb_meta_view.evict_entry(e, entry_line));
+    end
+    return count;
   endfunction
 
   // Stimulus for the next edge, then the handshakes of that edge
@@ -412,6 +428,7 @@ module tb_tree_engine #(
       concurrent_cycles += int'($countones(~u_tree.slot_idle) > 2);
       node_hits += int'(node_rsp_valid && !node_rsp.miss);
       if ($countones(~u_tree.slot_idle) > most_walks) most_walks = $countones(~u_tree.slot_idle);
+      if (watch_evict && evict_busy() > evict_peak) evict_peak = evict_busy();
     end
   end
 
@@ -509,20 +526,49 @@ module tb_tree_engine #(
     written[line] = 1;
   endtask
 
-  // Fresh counter blocks of the same set push every line of it out of the cache
-  function automatic longint unsigned sweep_page(int unsigned set, int unsigned k);
-    return map.pages() / 2 + longint'(set) + longint'(SETS) * longint'(k);
+  // Sweep blocks sit in the upper half of the region, which no test writes, and every sweep of a
+  // set takes the next SWEEP_LINES of them so that each one misses
+  function automatic line_addr_t sweep_line(line_addr_t line, int unsigned k);
+    longint unsigned offset;
+    longint unsigned blocks;
+    offset = longint'((line + SETS - map.ctr_base % SETS) % SETS);
+    blocks = map.pages() / 2 / longint'(SETS);
+    return map.ctr_line(map.pages() / 2 + offset + longint'(SETS) * (longint'(k) % blocks));
   endfunction
 
-  task automatic sweep_set(line_addr_t line);
+  // The dirty lines of a set stay on chip while a clean way is there to take, so the sweep queues
+  // all its misses at once. Those in flight own the clean ways, and the dirty lines must leave.
+  task automatic queue_sweep(int unsigned client, line_addr_t line, expect_e outcome);
     int unsigned set;
+    int unsigned round;
     set = int'(line % SETS);
+    round = sweep_rounds.exists(set) ? sweep_rounds[set] : 0;
+    sweep_rounds[set] = round + 1;
     for (int unsigned k = 0; k < SWEEP_LINES; k++) begin
       line_addr_t fresh;
-      fresh = map.ctr_line(sweep_page((set + SETS - int'(map.ctr_base % SETS)) % SETS, k));
-      clients[0].push(META_OP_READ, fresh, 2'd0, expected_word(fresh, 2'd0), EXPECT_DATA);
-      wait_for_idle("sweep");
+      fresh = sweep_line(line, round * SWEEP_LINES + k);
+      clients[client].push(META_OP_READ, fresh, 2'd0, expected_word(fresh, 2'd0), outcome);
     end
+  endtask
+
+  // Slow node reads keep the first fills in flight until the last miss has taken its way
+  task automatic sweep_set(line_addr_t line);
+    int unsigned latency_min;
+    int unsigned latency_max;
+    int unsigned outstanding;
+    latency_min = tree_port.latency_min;
+    latency_max = tree_port.latency_max;
+    outstanding = clients[0].max_outstanding;
+    tree_port.latency_min = SWEEP_LATENCY_MIN;
+    tree_port.latency_max = SWEEP_LATENCY_MAX;
+    clients[0].max_outstanding = SWEEP_LINES;
+
+    queue_sweep(0, line, EXPECT_DATA);
+    wait_for_idle("sweep");
+
+    tree_port.latency_min = latency_min;
+    tree_port.latency_max = latency_max;
+    clients[0].max_outstanding = outstanding;
   endtask
 
   // Nodes of a page's path on levels 1 to upto leave the chip. The cache under test loses them
@@ -654,6 +700,7 @@ module tb_tree_engine #(
     memory.writes_in_flight.delete();
     contents.delete();
     written.delete();
+    sweep_rounds.delete();
     map = new(region_log2, meta_base);
     cfg = map.cfg();
     mac_key = {$urandom(), $urandom(), $urandom(), $urandom()};
@@ -805,8 +852,8 @@ module tb_tree_engine #(
       end
       wait_for_idle(name);
 
-      // Dirty blocks of one set, written faster than slow update walks can take them, fill
-      // the eviction buffer past half
+      // Dirty blocks of one set, written faster than slow update walks can take them, queue up
+      // in the eviction buffer
       begin
         longint unsigned base;
         base = longint'($urandom_range(int'(map.pages() / 4), 0)) & ~longint'(SETS - 1);
@@ -827,8 +874,61 @@ module tb_tree_engine #(
       foreach (clients[c]) begin
         clients[c].max_outstanding = 8;
       end
+
       for (int unsigned set = 0; set < SETS; set++) begin
         sweep_set(map.ctr_base + line_addr_t'(set));
+      end
+      check_tree(name);
+
+      // Sweeps of three sets full of dirty blocks, queued together, push out twelve dirty lines
+      // at once and fill the eviction buffer past half. The drain before leaves no dirty line
+      // whose update walk could push one of the twelve out early.
+      begin
+        longint unsigned base;
+        int unsigned held;
+        base = longint'($urandom_range(int'(map.pages() / 4), 0)) & ~longint'(SETS - 1);
+        for (int unsigned s = 0; s < BURST_SETS; s++) begin
+          for (int unsigned w = 0; w < META_WAYS; w++) begin
+            write_line(s, map.ctr_line(base + longint'(s) + longint'(SETS) * longint'(w)));
+          end
+        end
+        wait_for_idle(name);
+
+        held = 0;
+        for (int unsigned s = 0; s < BURST_SETS; s++) begin
+          for (int unsigned w = 0; w < META_WAYS; w++) begin
+            bit dirty;
+            line_data_t data;
+            if (u_cache.u_tb_meta_view.get_line(
+                    map.ctr_line(base + longint'(s) + longint'(SETS) * longint'(w)), dirty, data
+                ) && dirty) begin
+              held++;
+            end
+          end
+        end
+
+        tree_port.latency_min = SWEEP_LATENCY_MIN;
+        tree_port.latency_max = SWEEP_LATENCY_MAX;
+        evict_peak = 0;
+        watch_evict = 1;
+        for (int unsigned s = 0; s < BURST_SETS; s++) begin
+          queue_sweep(s, map.ctr_line(base + longint'(s)), EXPECT_DATA);
+        end
+        wait_for_idle(name);
+        watch_evict = 0;
+        tree_port.latency_min = 4;
+        tree_port.latency_max = 40;
+        $display("%s: %0d dirty blocks in %0d sets swept, up to %0d of %0d eviction entries busy",
+                 name, held, BURST_SETS, evict_peak, NUM_EVICT_ENTRIES);
+        if (evict_peak <= NUM_EVICT_ENTRIES / 2) begin
+          memory.fail($sformatf(
+                      "%s: %0d dirty blocks in %0d sets swept, only %0d eviction entries busy",
+                      name,
+                      held,
+                      BURST_SETS,
+                      evict_peak
+                      ));
+        end
       end
       check_tree(name);
     end
@@ -1160,11 +1260,7 @@ module tb_tree_engine #(
     kept = memory.store.get(line);
     tree_port.latency_min = 60;
     tree_port.latency_max = 80;
-    for (int unsigned k = 0; k < SWEEP_LINES; k++) begin
-      line_addr_t fresh;
-      fresh = map.ctr_line(sweep_page(int'((line + SETS - map.ctr_base % SETS) % SETS), k));
-      clients[0].push(META_OP_READ, fresh, 2'd0, '0, EXPECT_ANY);
-    end
+    queue_sweep(0, line, EXPECT_ANY);
     begin
       int unsigned waited;
       waited = 0;
@@ -1224,6 +1320,8 @@ module tb_tree_engine #(
     concurrent_cycles = 0;
     node_hits = 0;
     most_walks = 0;
+    watch_evict = 0;
+    evict_peak = 0;
     if (model_self_test() != 0) begin
       $error("libcrypto model self test failed");
       failed_groups++;
