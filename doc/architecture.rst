@@ -282,9 +282,13 @@ with this rule it reaches 88.5%. Among MAC lines a clean one goes first.
 
 Dirty lines are also kept where a clean one can go. In a set without a MAC
 line, a dirty pseudo-LRU way is passed over for a spare way, which holds a
-clean line and is not the most recently used way. The spare ways are tried
-from the pseudo-LRU end: the pseudo-LRU way's sibling in the tree, then the
-other half's older way. When no eviction entry is free and the choice so far
+clean line, is usable and is not the most recently used way. The spare ways
+are tried from the pseudo-LRU end: the pseudo-LRU way itself, its sibling in
+the tree, then the other half's older way. A way becomes the most recently
+used when a request hits it (node probes, pins and patches included), when a
+miss or an insert takes it, and when a replay reads it. Installs and
+prefetch hits leave the tree bits alone. A miss keeps its way owned until its
+install and the last replay of its merged requests. When no eviction entry is free and the choice so far
 is a dirty MAC line, a spare way goes instead. The most recently used way is
 never taken for a clean line, because it is often the node a walk has just
 inserted. Each dirty eviction holds an eviction
@@ -345,9 +349,8 @@ can take the entry meanwhile. The held entry goes back to the pool when the
 insert's first row has its way, when the slot releases (a walk that aborted
 before the B also cancels the hold), and in the fail state. The insert's first
 row stays in the decision stage until the victim's four rows have been copied
-out, a few cycles, because the insert overwrites them. We keep the stricter rule for verify walks because letting
-them evict pushed hot counter blocks out of the cache. The way stays invalid and reserved until the fourth row
-is in, so a probe never sees half a node. A patch rewrites one entry of a
+out, a few cycles, because the insert overwrites them. The way stays invalid
+and reserved until the fourth row is in, so a probe never sees half a node. A patch rewrites one entry of a
 pinned node, sets its dirty bit and releases the pin, and an unpin releases a
 pin without a change. Only a patch makes a node dirty, and a patch needs a
 pin, so every dirty node has its level. The victim choice of a miss passes
@@ -670,8 +673,9 @@ Age order
 
 Inserts
   A verify walk inserts the nodes it verified, and an update walk the nodes it
-  rebuilt, clean. A verify walk's node takes only a free way or a clean
-  pseudo-LRU way that is not pinned. An update walk's lowest rebuilt node may
+  rebuilt, clean. A verify walk's node takes only a free way or a spare way
+  (see the metadata cache) and never pushes a dirty line out. An update
+  walk's lowest rebuilt node may
   also push a dirty victim out, into the walk's own eviction entry once that
   entry's write has its B (P3, see the metadata cache), which keeps the
   level-1 node of a write stream on chip after the first walk under it. Its
