@@ -902,7 +902,7 @@ usable way waits until one is released, and an insert that finds no way it
 may take is dropped. The held entry of an update walk does not count as
 free, so the last step sends the walk's lowest insert to a clean line where
 there is one, and the held entry goes back to the pool at that insert's
-first row as before. V1 to V6 are what we could show. None is fixed yet.
+first row as before. V1 to V6 are what we could show.
 
 .. list-table::
    :header-rows: 1
@@ -962,11 +962,11 @@ first row as before. V1 to V6 are what we could show. None is fixed yet.
        dropped. A miss into that set while the buffer is full takes the
        level-1 node in the same way, where before it waited for an entry.
      - low
-     - Open. We propose that the last step take only a spare way, never the
-       most recently used one. The upper insert is then dropped and the miss
-       waits, as before. The specification's figure for eight dirty siblings
-       already allows for a level-1 node that is evicted clean.
-     - none yet
+     - Fixed. The last step takes only a spare way, never the most recently
+       used one, so the upper insert is dropped and the miss waits, as
+       before. The specification's figure for eight dirty siblings already
+       allows for a level-1 node that is evicted clean.
+     - cache testbench, "victim choice with the eviction buffer full"
    * - V4
      - The microarchitecture gives two verify-insert rules. The metadata
        cache section lets the insert take a spare way, and the tree engine's
@@ -979,9 +979,9 @@ first row as before. V1 to V6 are what we could show. None is fixed yet.
        verify walks, because letting them evict pushed hot counter blocks
        out, gives N2's old reason against the rule that is now in place.
      - low
-     - Open. The Inserts paragraph should refer to the cache section, the
-       spare ways should be listed from the pseudo-LRU way itself, and the
-       sentence on the stricter rule should go.
+     - Fixed. The Inserts paragraph refers to the cache section, the spare
+       ways are listed from the pseudo-LRU way itself, and the sentence on
+       the stricter rule is gone.
      - documents only
    * - V5
      - The unit testbenches push dirty lines out with read traffic, which
@@ -995,9 +995,11 @@ first row as before. V1 to V6 are what we could show. None is fixed yet.
        passed on every seed before the change, so the rows that cite them
        (R5, R9, M3, M5, N1 and N2) lose that cover.
      - high
-     - Open. The groups must push dirty lines out with traffic that leaves
-       no spare way, such as several misses in flight to one set or more
-       dirty lines than ways, before the change lands.
+     - Fixed. The cache testbench pushes dirty lines out with four misses
+       in flight to one set, and its model predicts every victim under the
+       new rule. The tree engine testbench sweeps a set with eight fresh
+       blocks at once under slow fills, and checks that such a sweep fills
+       more than half of the eviction buffer. Both pass on every seed.
      - cache and tree engine testbenches, seeds 1 to 3
    * - V6
      - The microarchitecture says that without the rule the cold stream of
