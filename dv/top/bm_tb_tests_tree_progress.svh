@@ -1047,17 +1047,33 @@
     end
   endfunction
 
-  // Clean MAC lines read into N1's set until none of its ways is dirty. The sibling's verify walk
-  // keeps N1 only in a clean way, and it was seen to drop N1 with two of the four ways dirty.
+  // Clean ways in N1's set, so that a sibling's verify walk can insert N1 into a spare way. A
+  // round leaves the set full of dirty MAC lines, and one read at a time only swaps the one clean
+  // MAC line it brings in, which is then the most recent way. We therefore send three MAC-line
+  // misses together and hold their fills until all three are out, so each owns its own way.
   task clean_node_set(line_t node, longint unsigned pages[$]);
+    line_t held[$];
+    int unsigned out;
+    int unsigned waited = 0;
+    if (on_chip_any(node)) return;
     foreach (pages[i]) begin
       line_t line = mac_push_line(pages[i], node);
-      if (dirty_ways(node) == 0) break;
-      if (on_chip_any(cfg.mac_line(line))) continue;
+      line_t mac = cfg.mac_line(line);
+      if (held.size() == 3) break;
+      if (on_chip_any(mac)) continue;
+      env.mem.hold_r_line[mac] = 1;
+      held.push_back(mac);
       send(read_line(line, any_id()), 32);
-      env.wait_idle();
-      env.wait_engine_quiet(200);
     end
+
+    do begin
+      env.wait_cycles(1);
+      out = 0;
+      foreach (held[i]) if (read_out(held[i])) out++;
+    end while (out < held.size() && waited++ < 2000);
+    foreach (held[i]) env.mem.hold_r_line.delete(held[i]);
+    env.wait_idle();
+    env.wait_engine_quiet(200);
   endtask
 
   // P5. In the 4 KiB build the oldest verify request has its lowest ancestor N1 clean on chip,
@@ -1100,9 +1116,12 @@
       bit clean_node;
       bit seen_oldest;
       bit sampling;
+      bit node_at_start = on_chip_any(node);
+      int unsigned dirty_left;
 
       // N1 back on chip, clean, through the verify walk of a sibling read
       clean_node_set(node, pages);
+      dirty_left = dirty_ways(node);
       send(read_line(cfg.page_line(sibling, 9), any_id()));
       env.wait_idle();
       env.wait_engine_quiet(200);
@@ -1135,8 +1154,9 @@
       if (first_read_since(block, start) < 0) no_walk++;
       else if (first_read_since(block, start) - start > bound) late++;
       $display(
-          "%s round %0d: N1 clean on chip %0d, read's verify request the oldest waiting %0d, block read %0d, %0d MAC writes into N1's set",
-          name, round, clean_node, seen_oldest, first_read_since(block, start) >= 0, misses);
+          "%s round %0d: N1 on chip at the start %0d, %0d dirty ways in its set, N1 clean on chip %0d, read's verify request the oldest waiting %0d, block read %0d, %0d MAC writes into N1's set",
+          name, round, node_at_start, dirty_left, clean_node, seen_oldest,
+          first_read_since(block, start) >= 0, misses);
       if (round == 3) begin
         push_out(cfg.pages() - cfg.pages() / 4 + 64'(700 * (round / 4 + 1)));
         warm_pages(pages, node);
