@@ -1143,8 +1143,8 @@ package meta_cache_tb_pkg;
   endfunction
 
   // Victim of a miss, or of a verify walk's insert when insert_only is set. Room says that an
-  // eviction entry is free. A dirty way is returned without room only when the set has no spare
-  // way, and the step is then STEP_WAIT.
+  // eviction entry is free. A dirty way is returned without room only when the set has no usable
+  // clean line, and the step is then STEP_WAIT.
   function automatic int choose_victim(set_model_t set, bit room, bit insert_only,
                                        output victim_step_e step);
     int plru;
@@ -1198,6 +1198,9 @@ package meta_cache_tb_pkg;
     // No free entry for a dirty choice
     if (set.dirty[choice] && !room) begin
       clean = spare_way(set);
+      for (int w = 0; w < META_WAYS && clean == NO_WAY; w++) begin
+        if (way_clean(set, w)) clean = w;
+      end
       if (clean != NO_WAY) begin
         step = STEP_CLEAN_FOR_ROOM;
         return clean;

@@ -930,8 +930,8 @@ module tb_meta_cache #(
       report("update insert moves a dirty victim out");
     end
 
-    // Victim choice while the eviction buffer is full: a dirty MAC line gives way to a spare way,
-    // and a miss whose set has no spare way waits for an entry
+    // Victim choice while the eviction buffer is full: a dirty choice gives way to any clean line,
+    // and a miss whose set holds only dirty lines waits for an entry
     begin
       line_addr_t counters[$];
       line_addr_t macs[$];
@@ -944,7 +944,7 @@ module tb_meta_cache #(
       flush_cache();
       test_set  = sets_used[0];
       spare_set = sets_used[3];
-      class_lines(base_tag + TAG_W'(DIRECTED_DATA_TAG + 140), test_set, 5, 1, counters);
+      class_lines(base_tag + TAG_W'(DIRECTED_DATA_TAG + 140), test_set, 7, 1, counters);
       class_lines(base_tag + TAG_W'(DIRECTED_DATA_TAG + 160), spare_set, 2, 0, macs);
       class_lines(base_tag + TAG_W'(DIRECTED_DATA_TAG + 160), spare_set, 3, 1, spares);
 
@@ -985,6 +985,17 @@ module tb_meta_cache #(
         env.sb.fail("the eviction buffer did not fill");
       end
 
+      // The clean line goes although it is the most recently used
+      directed(0, counters[4], META_OP_READ, 2'd0, '0);
+      wait_for_clients("no free entry");
+      if (dut.u_tb_meta_view.get_line(counters[3], dirty, data)) begin
+        env.sb.fail("the clean counter block stayed while the buffer was full");
+      end
+      if (dirty_ways(test_set) != 3) begin
+        env.sb.fail($sformatf("%0d dirty ways after a miss with no free entry",
+                              dirty_ways(test_set)));
+      end
+
       // A dirty MAC line stays, and the spare way goes instead
       directed(1, spares[2], META_OP_READ, 2'd0, '0);
       wait_for_clients("no free entry");
@@ -997,27 +1008,23 @@ module tb_meta_cache #(
         end
       end
 
-      // The most recently used clean line is no spare way, so the miss waits for a free entry
-      directed(0, counters[4], META_OP_READ, 2'd0, '0);
+      // With every way dirty the miss waits for a free entry
+      directed(0, counters[5], META_OP_WRITE, 2'd1, random_word());
+      wait_for_clients("no free entry");
+      directed(0, counters[6], META_OP_READ, 2'd0, '0);
       wait_cycles(300);
       if (env.clients[0].outstanding + env.clients[0].directed.size() == 0) begin
-        env.sb.fail("a miss went ahead with no spare way and no free entry");
+        env.sb.fail("a miss went ahead with every way dirty and no free entry");
       end
-      if (!dut.u_tb_meta_view.get_line(counters[3], dirty, data) || dirty) begin
-        env.sb.fail("the most recently used clean counter block left while the buffer was full");
-      end
-      if (dirty_ways(test_set) != 3) begin
+      if (dirty_ways(test_set) != META_WAYS) begin
         env.sb.fail($sformatf("%0d dirty ways before the entries free", dirty_ways(test_set)));
       end
       env.memory.aw_percent = 100;
       env.memory.update_hold = 0;
       wait_for_clients("no free entry");
       wait_for_idle("no free entry");
-      if (dirty_ways(test_set) != 2) begin
+      if (dirty_ways(test_set) != META_WAYS - 1) begin
         env.sb.fail($sformatf("%0d dirty ways after the waiting miss", dirty_ways(test_set)));
-      end
-      if (!dut.u_tb_meta_view.get_line(counters[3], dirty, data)) begin
-        env.sb.fail("the waiting miss took the most recently used clean line");
       end
       memory_knobs(0);
       flush_cache();
