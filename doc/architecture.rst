@@ -288,15 +288,19 @@ the tree, then the other half's older way. A way becomes the most recently
 used when a request hits it (node probes, pins and patches included), when a
 miss or an insert takes it, and when a replay reads it. Installs and
 prefetch hits leave the tree bits alone. A miss keeps its way owned until its
-install and the last replay of its merged requests. When no eviction entry is free and the choice so far
-is a dirty MAC line, a spare way goes instead. The most recently used way is
-never taken for a clean line, because it is often the node a walk has just
-inserted. Each dirty eviction holds an eviction
+install and the last replay of its merged requests. When no eviction entry is
+free and the choice so far is dirty, any clean line goes instead, the spare
+ways first. This may take the most recently used way, even a node that a walk
+has just inserted, but a miss that waits for an entry holds up every request
+behind it in its client's queue, and limiting this step to spare ways lowered
+the cold streams by about a point. Each dirty eviction holds an eviction
 entry and one of the four walk slots for several hundred cycles, while a clean
 line leaves at once. A stream that starts while the cache is full of other
 pages' dirty lines would otherwise push those lines out one per fill, fill the
-eviction buffer and wait for walk slots behind their update walks, and the
-cold stream of ``throughput_cold`` then stayed below 80% of the port.
+eviction buffer and wait for walk slots behind their update walks. Without
+the rule the cold stream of ``throughput_cold`` reached 74.8% to 78.3% of the
+port. With it the stream still misses 80% on some seeds, as the README's
+known issues say.
 
 The tag RAM is read when a client request loads the decision stage, because
 the set of the next decision is known one cycle ahead. If the decision in

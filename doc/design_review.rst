@@ -962,10 +962,12 @@ first row as before. V1 to V6 are what we could show.
        dropped. A miss into that set while the buffer is full takes the
        level-1 node in the same way, where before it waited for an entry.
      - low
-     - Fixed. The last step takes only a spare way, never the most recently
-       used one, so the upper insert is dropped and the miss waits, as
-       before. The specification's figure for eight dirty siblings already
-       allows for a level-1 node that is evicted clean.
+     - Not changed. Limiting the last step to spare ways was built and
+       measured: ``throughput_cold`` fell from 79.7% to 78.6% on average over
+       its eight seeds and ``throughput_cold_pages`` from 80.6% to 80.0% over
+       its four, because the miss then waits for an entry at the head of its
+       client's queue and holds up every request behind it. The rebuilt
+       node costs one more walk when its sibling comes, which is cheaper.
      - cache testbench, "victim choice with the eviction buffer full"
    * - V4
      - The microarchitecture gives two verify-insert rules. The metadata

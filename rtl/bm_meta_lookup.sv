@@ -254,7 +254,7 @@ module bm_meta_lookup
   // line goes before a dirty one. Without a MAC line a dirty pseudo-LRU way is kept while a
   // spare way (clean, not the most recently used) can go instead, because every dirty eviction
   // holds an eviction entry and a walk slot for hundreds of cycles while a clean line leaves at
-  // once. With no eviction entry free, a spare way also goes before a dirty MAC line.
+  // once. With no eviction entry free, any clean line goes before a dirty choice.
   logic [META_WAYS-1:0] usable_mac;
   logic [META_WAYS-1:0] usable_clean;
   logic [META_WAYS-1:0] usable_clean_mac;
@@ -330,8 +330,20 @@ module bm_meta_lookup
 
   assign first_dirty = query_valid_o[first_way] && query_dirty_o[first_way];
 
-  assign victim_found_o = |choosable;
-  assign victim_way_o = (first_dirty && !dirty_room_i && spare_found) ? spare_way : first_way;
+  always_comb begin
+    victim_found_o = |choosable;
+    victim_way_o   = first_way;
+    if (first_dirty && !dirty_room_i && (|usable_clean)) begin
+      victim_way_o = spare_way;
+      if (!spare_found) begin
+        for (int w = META_WAYS - 1; w >= 0; w--) begin
+          if (usable_clean[w]) begin
+            victim_way_o = WAY_W'(w);
+          end
+        end
+      end
+    end
+  end
 
   assign victim_dirty_o = query_valid_o[victim_way_o] && query_dirty_o[victim_way_o];
 
