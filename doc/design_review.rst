@@ -924,10 +924,10 @@ first row as before. V1 to V6 are what we could show.
        spare-way rule makes about 20 fewer memory writes a run (of about
        2,250).
      - medium
-     - Not caused by this change. Open: ``r12`` should run on several seeds,
-       and the known issue should give the spread rather than the figure of
-       seed 23.
-     - ``r12`` seeds 23 and 25 to 30 (only 23 is listed)
+     - Not caused by this change. ``r12`` now runs on seeds 23 and 25 to
+       30, and the seeds that miss 6 cycles are listed as known failures
+       with their figures.
+     - ``r12`` seeds 23 and 25 to 30
    * - V2
      - A dirty line that is never touched again stays as long as its set has
        a spare way. Take a set without MAC lines holding dirty counter
@@ -940,11 +940,15 @@ first row as before. V1 to V6 are what we could show.
        145, 4 KiB cache) 26 to 36 of the 55 to 57 lines on chip are dirty at
        the end of a round, against 12 to 22 before.
      - medium
-     - Open. We propose passing a dirty pseudo-LRU way over only while the
-       eviction buffer is short of free entries (fewer than half, say),
-       which is the case the rule was made for, so that an idle dirty line
-       still leaves in pseudo-LRU order under light traffic.
-     - none yet
+     - Not changed. The proposal (keep a dirty line for a spare way only
+       while fewer than K of the eight eviction entries are free, from a
+       registered flag) was built and measured for K from 2 to 8. It fixes
+       this case, but every K lowered ``throughput_cold_pages`` from 80.0%
+       to between 78.7% and 79.0% on average and lost 1 to 3 points on some
+       seeds of ``throughput_cold``, because the stream's first fills then
+       push dirty lines out until the buffer is short. The case is listed in
+       the README's known issues.
+     - none (no test builds the cycling set)
    * - V3
      - The last step falls back to the lowest-index clean line even when it
        is the most recently used way, and an update walk's inserts go
@@ -1015,8 +1019,8 @@ first row as before. V1 to V6 are what we could show.
        from before it, and the known failure of ``r12`` names a p99 of 7
        cycles that seed 23 no longer gives.
      - low
-     - Open. The microarchitecture should give the measured spread and say
-       that the target is still missed on most seeds, and the README and
-       the known-failures list should follow the change.
+     - Fixed in the documents. The microarchitecture no longer says the
+       rule reaches 80%, and the README, its known issues and the
+       known-failures list give the figures of the rule as built.
      - ``throughput_cold`` seeds 101 to 108, ``throughput_cold_pages``
        seeds 111 to 114
