@@ -942,9 +942,10 @@ first row as before. V1 to V6 are what we could show.
      - medium
      - Not changed. The proposal (keep a dirty line for a spare way only
        while fewer than K of the eight eviction entries are free, from a
-       registered flag) was built and measured for K from 2 to 8. It fixes
-       this case, but every K lowered ``throughput_cold_pages`` from 80.0%
-       to between 78.7% and 79.0% on average and lost 1 to 3 points on some
+       registered flag) was built and measured for K from 2 to 8, on the
+       build that took only spare ways at the last step (V3's proposal). It
+       fixes this case, but every K lowered ``throughput_cold_pages`` from
+       80.0% to between 78.7% and 79.0% on average and lost 1 to 3 points on some
        seeds of ``throughput_cold``, because the stream's first fills then
        push dirty lines out until the buffer is short. The case is listed in
        the README's known issues.
