@@ -310,9 +310,9 @@ cycle are registered separately and combined in the request's first cycle in
 the stage, because a forward flag computed from the decision in the load
 cycle was the latest path of the cache.
 
-In its layout at 2,777 ps (``make pnr-bm_meta_cache``) the cache has 60,561
-cells and meets setup at the slow corner with 483 ps to spare, and the tree
-engine (``make pnr-bm_tree_engine``) has 57,775 cells and 428 ps. The path
+In its layout at 2,777 ps (``make pnr-bm_meta_cache``) the cache has 66,589
+cells and meets setup at the slow corner with 7 ps to spare, and the tree
+engine (``make pnr-bm_tree_engine``) has 63,383 cells and 24 ps. The path
 from the eviction buffer's offer to the launcher's take crosses the two
 units, so ``make synth`` times it with the whole block: there the cache has
 49,187 cells, the tree engine 46,350 (9,799 registers), and the block meets

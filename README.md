@@ -11,7 +11,8 @@ design is hand-written SystemVerilog for one 360 MHz clock on ASAP7.
 This is not yet release 1.0. Every feature of the specification is built, and
 the latency, idle and AES-duty targets are met. Sequential reads reach the
 80% target when they start from a cache full of other pages' clean metadata,
-but not from one full of other pages' dirty metadata. Under port budgets that
+but from one full of other pages' dirty metadata only on five of twelve
+seeds. Under port budgets that
 add up across every unit border, all twelve units meet 2,777 ps (360 MHz) at
 both corners in their layouts. The whole-tracker ordering proof is bounded,
 not unbounded. The known-issues list at the end gives each miss with its
@@ -112,7 +113,7 @@ from 80 to 140 cycles (110 on average).
 | Target | Required | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | added read latency with a counter hit, p99 over 10,000 random reads | at most 6 cycles | 6 cycles | `make test` (`latency`) |
-| sequential reads, share of the upstream peak from the first AR to the last RLAST, with the stream's MAC lines and counter blocks fetched as it runs | at least 80% | 81.9% to 82.6% from a cache full of other pages' clean metadata (three seeds); 74.8% to 78.3% from one full of other pages' dirty metadata (eight seeds) and 76.1% to 78.8% in the customer's case of the same start (four seeds), missed | `make test` (`throughput_cold_spread`, `throughput_cold`, `throughput_cold_pages`) |
+| sequential reads, share of the upstream peak from the first AR to the last RLAST, with the stream's MAC lines and counter blocks fetched as it runs | at least 80% | 82.3% from a cache full of other pages' clean metadata (three seeds); 78.6% to 81.4% from one full of other pages' dirty metadata (eight seeds, two at 80% or more) and 79.8% to 81.1% in the customer's case of the same start (four seeds, three at 80% or more), missed | `make test` (`throughput_cold_spread`, `throughput_cold`, `throughput_cold_pages`) |
 | enables outside control after 16 idle cycles | none | none of the 25 watched enables (the clock gates of the nine units outside control and every RAM enable), after protected traffic, after a re-encryption and in bypass | `make test` (`idle`) |
 | AES stage-enable duty at 25% random load | at most 35% | 24.7% | `make test` (`aes_duty`) |
 | 360 MHz at the ASAP7 slow corner | no negative slack | met at 2,777 ps by all twelve units laid out alone, at the slow and the fast corner, setup and hold (see Layout) | `make pnr` |
@@ -124,8 +125,9 @@ written and then pushed out of the cache by other traffic. In
 `throughput_cold_spread` that traffic writes two other quarters of the
 region and reads one of them, which leaves the cache full of clean metadata.
 In `throughput_cold` it is 768 reads and writes to 384 other pages, which
-leave 150 to 170 of the 256 ways dirty, so the stream pushes those dirty lines
-out as it runs and their update walks compete with it.
+leave 150 to 170 of the 256 ways dirty. The cache keeps a dirty line where a
+clean one can go, so the stream pushes out only the dirty lines of sets in
+which it finds no clean line, and their update walks compete with it.
 `throughput_cold_pages` is the same start over pages 2,048 to 2,175 of a
 region at 0x4000_0000, with the memory answering writes in 20 to 60 cycles
 during the stream. The tests count the downstream reads by kind and check
@@ -135,12 +137,12 @@ Reported figures without a target:
 
 | Figure | Measured | Make target (test) |
 | --- | --- | --- |
-| sequential reads right after writing them (warm, metadata partly on chip) | 88.5% of the port | `make test` (`throughput`) |
+| sequential reads right after writing them (warm, metadata partly on chip) | 90.0% of the port | `make test` (`throughput`) |
 | full-line writes in address order over 2 MiB, share of the upstream write peak | 28.0% | `make test` (`tree_write_stream`) |
-| node writes per dirty counter block written back, same stream (D - 1 = 4) | 0.26 (94 node writes for 357 write-backs) | `make test` (`tree_write_stream`) |
+| node writes per dirty counter block written back, same stream (D - 1 = 4) | 0.31 (110 node writes for 354 write-backs) | `make test` (`tree_write_stream`) |
 | uniform random full-line reads and writes over a 64 MiB region | 3.3% of the port | `make test` (`random_region`) |
 | node reads and node writes per block when eight dirty counter blocks under one off-chip level-1 node leave the cache | 0.5 each at depth 5, 0.875 each at depth 8 | `make test` (`tree_progress_siblings`) |
-| added latency of reads that fetch metadata, mixed traffic | p50 6, p99 181 cycles (counter-hit reads of the same run: p99 7, see Known issues) | `make test` (`r12`) |
+| added latency of reads that fetch metadata, mixed traffic | p50 6, p99 172 cycles on seed 23 (counter-hit reads of the same run: p99 6, and 7 to 48 on seeds 25 to 30, see Known issues) | `make test` (`r12`) |
 
 Synthesis at 2,777 ps with the ASAP7 RVT slow-corner libraries (worst setup
 slack is the synthesis estimate, before placement):
@@ -267,7 +269,7 @@ tree engine and the metadata cache hold the skew of their clock tree to 60 ps
 (see `tools/README.rst`). Without that bound the tree builder placed their
 registers up to 150 ps later than a balanced tree, and every input then
 carried that much more hold padding. The rows come from `make pnr-<unit>`
-with `PNR_CORES=3` or 4, one to three units at a time, each at a commit whose
+with `PNR_CORES` from 2 to 4, one to three units at a time, each at a commit whose
 sources, port times and layout settings it shares with the final code.
 
 | Unit | Cells | Area (um2) | Utilisation | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | WC tree (ps) | BC tree (ps) | Router DRC | Routed nets | Equivalence |
@@ -281,7 +283,7 @@ sources, port times and layout settings it shares with the final code.
 | glue | 63 | 5 | 9.4% | +31 | +56 | +93 | +21 | 17 to 20 | 9 to 10 | 0 | 84 of 84 | proved |
 | pad engine | 37,206 | 4,919 | 42.3% | +335 | +71 | +423 | +33 | 190 to 213 | 104 to 118 | 0 | 37,439 of 37,439 | proved |
 | MAC engine | 75,377 | 10,293 | 44.0% | +87 | +50 | +421 | +25 | 230 to 264 | 122 to 151 | 0 | 76,054 of 76,054 | proved |
-| metadata cache | 65,259 | 14,823 | 43.7% | +10 | +73 | +117 | +26 | 229 to 262 | 122 to 148 | 0 | 66,932 of 66,932 | proved |
+| metadata cache | 66,589 | 14,991 | 43.9% | +7 | +54 | +116 | +34 | 266 to 292 | 145 to 164 | 0 | 68,262 of 68,262 | proved |
 | tree engine | 63,383 | 9,273 | 46.4% | +24 | +61 | +176 | +32 | 226 to 280 | 129 to 160 | 0 | 65,377 of 65,377 | proved |
 | request tracker (8 read trackers) | 118,436 | 17,538 | 47.0% | +61 | +61 | +186 | +21 | 283 to 332 | 159 to 191 | 0 | 120,430 of 120,430 | proved |
 
@@ -305,30 +307,38 @@ clocks after reset.
   hold buffers in the request tracker). A hold handoff that counted the
   driving unit's own shortest clock tree would remove most of them, but it
   changes every unit's budget and was not tried.
-- The sequential-read target is missed from a cache full of other pages'
-  dirty metadata: `throughput_cold` reaches 74.8% to 78.3% on its eight
-  seeds and `throughput_cold_pages` 76.1% to 78.8% on its four (111 to 114:
-  76.1, 78.8, 77.6, 76.6), against 80%. The loss lies in the first 6,000 or
-  so cycles of the stream. Its fills push other pages' dirty counter blocks
-  out, each of which waits several hundred cycles in the eviction buffer for
-  one of the four walk slots, the buffer fills, and the stream's MAC-line
-  misses and prefetches go back to their queues or are dropped. After that
-  the stream runs at about 83%, where the 32 read trackers, each held for
-  about 154 cycles, set the limit. Two earlier attempts are described in the
-  history. The latest was a replacement rule that keeps dirty lines where a
-  clean line other than the set's most recently used one can go, takes any
-  clean line when no eviction entry is free, and prefers a clean MAC line.
-  It reached 78.6% to 81.4% and 79.8% to 81.1% on the same seeds (two of
-  eight and three of four at 80% or more), raised the warm stream to 90.0%
-  and gave `r12` a counter-hit p99 of 6, and the cache met 2,777 ps in its
-  layout (+6 ps) and was proved equal. It was not kept, because dirty lines
-  then stay on chip under read traffic, and the cache and tree-engine unit
-  testbenches and four top-level tests, which push dirty lines out that way
-  to build their cases, no longer reached them. Their rework was not
-  finished. Sixteen eviction entries or six and eight walk slots, tried by
-  changing the parameters alone, hung the block, and giving verify walks
-  the last free slot or prefetching the next counter block earlier gained
-  nothing clear.
+- The sequential-read target is missed on most seeds from a cache full of
+  other pages' dirty metadata: `throughput_cold` reaches 78.6% to 81.4% on
+  its eight seeds (101 to 108: 81.4, 79.5, 79.6, 79.1, 79.2, 80.0, 78.6,
+  79.97) and `throughput_cold_pages` 79.8% to 81.1% on its four (111 to
+  114: 80.4, 81.0, 79.8, 81.1), against 80%. The cache now keeps dirty lines
+  where a clean line other than the set's most recently used one can go,
+  prefers a clean MAC line, and takes any clean line when no eviction entry
+  is free, which raised these from 74.8% to 78.8%. The rest of the loss lies
+  in the stream's first 5,000 or so cycles. Its first pass puts a MAC line
+  into each of the 64 sets, and most sets hold only other pages' dirty
+  counter blocks and nodes, so about 50 dirty counter blocks and 10 dirty MAC
+  lines leave. Their update walks keep the four walk slots busy, each for
+  about 330 cycles, the eviction buffer stays full, and a MAC-line miss with
+  no free entry waits at the head of its client's queue and holds up the
+  MAC lookups behind it. After that the stream runs at about 83%, where the
+  32 read trackers, each held for about 154 cycles, set the limit. Tried and
+  dropped, each moving single seeds by 1 to 3 points either way without
+  raising the average: three of the four walk slots for update walks (it
+  also hung `tree_progress_oldest_verify`), a threshold of free eviction
+  entries for keeping dirty lines, evicting dirty nodes first, keeping
+  rebuilt nodes out of the LRU order, leaving the last free entry to demand
+  misses, and taking only spare ways when no entry is free. Evicting dirty
+  counter blocks before dirty nodes raised three seeds by 0.5 to 1.6 points,
+  but it kept the stream's own nodes on chip through the test's preparation,
+  so the start was not cold and those figures do not count. Letting a miss take its miss register before an entry is free, and
+  copying its victim out later, would remove the queue stall but needs the
+  victim's line, class and level kept per miss register, and was not built.
+- A dirty line that is never used again stays in its set as long as the set
+  has a spare way. Reads that cycle over three clean counter blocks of one
+  set without a MAC line, beside two such dirty lines, then miss on every
+  read, each with a verify walk, where plain pseudo-LRU would write one dirty
+  line back once. No test builds this case (review row V2).
 - STATUS.IDLE can be set one cycle early, because a few single-cycle register
   loads outside control (the fault registers of the tracker, cache and tree
   engine, the fall of the tracker's page-busy flag, the MAC share's unlock)
@@ -367,13 +377,14 @@ clocks after reset.
   their data although every walk request starts within 3,459 cycles, 25
   walks and 76 attempts. The wait lies outside the tree engine's walk wait
   and its cause is not found.
-- `r12` (mixed traffic with cold pages, seed 23) gives a counter-hit p99 of
-  7 cycles against its limit of 6. Counter-hit reads wait on the R channel
-  behind same-ID reads whose walks wait. It gave 6 with the first build of
-  the write-back tree and 7 since update walks may push a dirty victim out
-  for the nodes they rebuild; no further attempt was made with the age
-  order. The requirement's latency target itself is measured by `latency`
-  and met.
+- `r12` (mixed traffic with cold pages) gives a counter-hit p99 of 6 cycles
+  on seed 23 but 44, 48, 9, 7, 18 and 12 on seeds 25 to 30, against its
+  limit of 6 (the rule before the spare ways gave 7, 7, 7, 307, 26, 28 and 7
+  on seeds 23 and 25 to 30). The p99 of about 880 counter hits is decided by
+  a few long waits. In seed 23's trace they were counter-hit reads held on
+  the R channel behind same-ID reads whose walks waited, and the other seeds
+  were not traced. The requirement's latency target itself is measured by
+  `latency` and met.
 - `tree_wb_model_reprobe` reaches its sequence in its listed 4 KiB runs but
   not in a Verilator run of seed 149 at 16 KiB, which is not in the list.
 - Formal: PDR did not decide the whole-tracker ordering and response-count
