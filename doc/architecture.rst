@@ -315,8 +315,8 @@ cells and meets setup at the slow corner with 7 ps to spare, and the tree
 engine (``make pnr-bm_tree_engine``) has 63,383 cells and 24 ps. The path
 from the eviction buffer's offer to the launcher's take crosses the two
 units, so ``make synth`` times it with the whole block: there the cache has
-49,187 cells, the tree engine 46,350 (9,799 registers), and the block meets
-2,777 ps with 28 ps to spare, its latest path lying in the request tracker.
+49,008 cells, the tree engine 46,749 (9,799 registers), and the block meets
+2,777 ps with 95 ps to spare by the synthesis estimate.
 
 Replays and installs do not read the tag RAM, because they act on the way
 their miss register already holds. Beside each tag the

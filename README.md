@@ -149,28 +149,27 @@ slack is the synthesis estimate, before placement):
 
 | Build | Cells | Registers | Worst setup slack | Make target |
 | --- | --- | --- | --- | --- |
-| whole default build (16 KiB cache) | 332,708 | 58,308 | +2 ps | `make synth` |
+| whole default build (16 KiB cache) | 335,976 | 58,308 | +95 ps | `make synth` |
 
-Synthesis spends any spare time on area, so the slack it reports at the
-stated clock is close to zero whatever the margin of the logic, and the
-layout at the clock is the sign-off. The latest path of the default build
-runs inside the request tracker, from its downstream AR register to a read
-tracker's AR flag. Per unit in the default build (cells and registers, from
+Synthesis spends spare time on area, so the slack it reports at the stated
+clock says little about the margin of the logic, and the layout at the clock
+is the sign-off. The latest path of the default build runs from the
+downstream RID input into the MAC engine's multiplier. Per unit in the default build (cells and registers, from
 `make synth`):
 
 | Unit | Cells | Registers | Macros |
 | --- | --- | --- | --- |
-| request tracker | 86,435 | 15,702 | 18 fakeregfile_64x64 |
-| MAC engine | 65,579 | 8,395 | |
-| tree engine | 46,666 | 9,799 | 4 fakeregfile_64x64 |
-| metadata cache | 45,649 | 12,452 | 4 fakeram_256x128, 2 fakeregfile_64x64 |
-| pad engine | 35,632 | 2,932 | |
-| sequencer | 15,797 | 3,425 | |
-| counter manager | 12,076 | 2,300 | |
-| memory port | 10,322 | 2,227 | |
-| control | 3,445 | 1,046 | |
-| MAC and pad shares, glue | 108 | 30 | |
-| top level | 10,999 | 0 | |
+| request tracker | 86,596 | 15,702 | 18 fakeregfile_64x64 |
+| MAC engine | 65,346 | 8,395 | |
+| tree engine | 46,749 | 9,799 | 4 fakeregfile_64x64 |
+| metadata cache | 49,008 | 12,452 | 4 fakeram_256x128, 2 fakeregfile_64x64 |
+| pad engine | 35,670 | 2,932 | |
+| sequencer | 15,780 | 3,425 | |
+| counter manager | 12,048 | 2,300 | |
+| memory port | 10,284 | 2,227 | |
+| control | 3,429 | 1,046 | |
+| MAC and pad shares, glue | 110 | 30 | |
+| top level | 10,956 | 0 | |
 
 The top level holds only wiring and a small glue unit (`bm_top_glue`: the
 reset synchronizer, the busy and idle inputs of control and the MAC
