@@ -184,12 +184,12 @@ not reach 78 of its pins without spacing violations.
 Line and branch coverage of `rtl/` over the Verilator runs of `make test`
 (every unit testbench and the top-level tests in
 `dv/top/verilator_tests.txt`, the latter from random register and RAM
-contents), from `make coverage`: 99.4% of lines (4,263 of 4,287) and 98.9%
-of branches (1,752 of 1,772) over 62 Verilator runs. The files below 90% are
+contents), from `make coverage`: 99.4% of lines (4,290 of 4,315) and 98.8%
+of branches (1,765 of 1,786) over 62 Verilator runs. The files below 90% are
 `bm_meta_cache.sv` and `bm_trk_intake.sv` (83.3% and 88.9% of branches).
 The exclusions and their reasons are in `dv/coverage/exclusions.txt`, and
 the cover points of the test plan are in `dv/coverage/` (62 of 62 hit). Of
-the checkers' cover properties, 122 of 130 instances are hit (see Known
+the checkers' cover properties, 124 of 130 instances are hit (see Known
 issues for the others).
 
 `make formal` runs SymbiYosys on small builds (`formal/README.rst`): the
@@ -399,19 +399,19 @@ clocks after reset.
   update walks are checked at one tree level only, and `INSERT_AFTER_B` and
   `HIGHEST_FIRST` give no counterexample at the sizes that finish within
   five minutes (`model/README.rst`).
-- Coverage: three checker cover points are hit by no top-level run, and
-  `c_queue_full` and `c_node_room_full` by no run at all. The MAC
-  share's `c_tag_collision` needs the tracker's and the sequencer's tags in
-  the same cycle, and they arrived 1 to 5 cycles apart in every run watched.
-  Its `c_queue_full` needs six queued lines, and at most four were seen. The
-  tree engine's `c_node_room_full` needs 16 open node requests, and the cache
-  stopped taking requests at two to five. These figures come from a monitor
-  outside the project, on `tree_depth`, `random_region`, `tree_write_stream`
-  and the cover tests, so they cannot be repeated from it, and no one has
-  shown the covers unreachable from the RTL. `c_pinned_set` of the cache is
-  hit at the top level but not in the tree engine's testbench with the real
-  cache, and the memory port's two fail covers (`c_fail_drops_read`,
-  `c_fail_refuses_aw`) at the top level but not in its own testbench.
+- Coverage: two checker cover points are hit by no top-level run, and
+  `c_queue_full` of the MAC share by no run at all. The MAC share's
+  `c_tag_collision` needs the tracker's and the sequencer's tags in the same
+  cycle, and they arrived 1 to 5 cycles apart in every run watched. Its
+  `c_queue_full` needs six queued lines, and at most four were seen. The
+  tree engine's `c_node_room_full` needs 16 open node requests. It is hit in
+  the tree engine's testbench with the real cache, but at the top level the
+  cache stopped taking requests at two to five. These figures come from a monitor outside the project, on
+  `tree_depth`, `random_region`, `tree_write_stream` and the cover tests, so
+  they cannot be repeated from it, and no one has shown the covers
+  unreachable from the RTL. The memory port's two fail covers
+  (`c_fail_drops_read`, `c_fail_refuses_aw`) are hit at the top level but
+  not in its own testbench.
 - The scoreboard's counter-block check expects a page's new major as soon as
   the page's re-encryption starts, while the specification lets a dirty
   counter block of that page reach memory with its old values during the
