@@ -238,16 +238,17 @@ module bm_meta_lookup
   assign choosable = usable & ~pinned_i;
   assign usable_free = choosable & ~query_valid_o;
 
-  always_comb begin
-    query_hit_o = 1'b0;
-    query_hit_way_o = '0;
+  function automatic logic [WAY_W-1:0] lowest_way(logic [META_WAYS-1:0] ways);
+    lowest_way = '0;
     for (int w = META_WAYS - 1; w >= 0; w--) begin
-      if (query_match[w] && usable[w]) begin
-        query_hit_o = 1'b1;
-        query_hit_way_o = WAY_W'(w);
+      if (ways[w]) begin
+        lowest_way = WAY_W'(w);
       end
     end
-  end
+  endfunction
+
+  assign query_hit_o = |(query_match & usable);
+  assign query_hit_way_o = lowest_way(query_match & usable);
 
   // Victim: a free way first. A counter block is passed over while the set holds a usable MAC
   // line, because evicting it costs a tree walk and refetching it costs another, and a clean MAC
@@ -296,35 +297,19 @@ module bm_meta_lookup
   always_comb begin
     first_way = plru_way;
     if (|usable_free) begin
-      for (int w = META_WAYS - 1; w >= 0; w--) begin
-        if (usable_free[w]) begin
-          first_way = WAY_W'(w);
-        end
-      end
+      first_way = lowest_way(usable_free);
     end else if (|usable_clean_mac) begin
       if (!usable_clean_mac[plru_way]) begin
-        for (int w = META_WAYS - 1; w >= 0; w--) begin
-          if (usable_clean_mac[w]) begin
-            first_way = WAY_W'(w);
-          end
-        end
+        first_way = lowest_way(usable_clean_mac);
       end
     end else if (|usable_mac) begin
       if (!usable_mac[plru_way]) begin
-        for (int w = META_WAYS - 1; w >= 0; w--) begin
-          if (usable_mac[w]) begin
-            first_way = WAY_W'(w);
-          end
-        end
+        first_way = lowest_way(usable_mac);
       end
     end else if (spare_found) begin
       first_way = spare_way;
-    end else if (!choosable[plru_way]) begin
-      for (int w = META_WAYS - 1; w >= 0; w--) begin
-        if (choosable[w]) begin
-          first_way = WAY_W'(w);
-        end
-      end
+    end else if (!choosable[plru_way] && (|choosable)) begin
+      first_way = lowest_way(choosable);
     end
   end
 
@@ -334,14 +319,7 @@ module bm_meta_lookup
     victim_found_o = |choosable;
     victim_way_o   = first_way;
     if (first_dirty && !dirty_room_i && (|usable_clean)) begin
-      victim_way_o = spare_way;
-      if (!spare_found) begin
-        for (int w = META_WAYS - 1; w >= 0; w--) begin
-          if (usable_clean[w]) begin
-            victim_way_o = WAY_W'(w);
-          end
-        end
-      end
+      victim_way_o = spare_found ? spare_way : lowest_way(usable_clean);
     end
   end
 
@@ -350,17 +328,8 @@ module bm_meta_lookup
   // Node insert: a free way, or else a spare way. Taking any clean way pushed out hot counter
   // blocks and MAC lines, and a dirty line is never evicted for a node, so otherwise the insert
   // is dropped.
-  always_comb begin
-    node_found_o = (|usable_free) || spare_found;
-    node_way_o   = spare_way;
-    if (|usable_free) begin
-      for (int w = META_WAYS - 1; w >= 0; w--) begin
-        if (usable_free[w]) begin
-          node_way_o = WAY_W'(w);
-        end
-      end
-    end
-  end
+  assign node_found_o = (|usable_free) || spare_found;
+  assign node_way_o = (|usable_free) ? lowest_way(usable_free) : spare_way;
 
   // Tree bits point away from the way just used
   always_comb begin
