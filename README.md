@@ -269,7 +269,10 @@ tree engine and the metadata cache hold the skew of their clock tree to 60 ps
 registers up to 150 ps later than a balanced tree, and every input then
 carried that much more hold padding. The rows come from `make pnr-<unit>`
 with `PNR_CORES` from 2 to 4, one to three units at a time, each at a commit whose
-sources, port times and layout settings it shares with the final code.
+sources, port times and layout settings it shares with the final code. The
+metadata cache was laid out before a last rewrite of its lookup's way
+selection that changed no logic, and its routed netlist was also proved equal
+to the final RTL by the equivalence checker.
 
 | Unit | Cells | Area (um2) | Utilisation | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | WC tree (ps) | BC tree (ps) | Router DRC | Routed nets | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
