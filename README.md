@@ -184,8 +184,8 @@ not reach 78 of its pins without spacing violations.
 Line and branch coverage of `rtl/` over the Verilator runs of `make test`
 (every unit testbench and the top-level tests in
 `dv/top/verilator_tests.txt`, the latter from random register and RAM
-contents), from `make coverage`: 99.4% of lines (4,290 of 4,315) and 98.8%
-of branches (1,765 of 1,786) over 62 Verilator runs. The files below 90% are
+contents), from `make coverage`: 99.4% of lines (4,270 of 4,295) and 98.8%
+of branches (1,753 of 1,774) over 62 Verilator runs. The files below 90% are
 `bm_meta_cache.sv` and `bm_trk_intake.sv` (83.3% and 88.9% of branches).
 The exclusions and their reasons are in `dv/coverage/exclusions.txt`, and
 the cover points of the test plan are in `dv/coverage/` (62 of 62 hit). Of
