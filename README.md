@@ -341,10 +341,6 @@ clocks after reset.
   set without a MAC line, beside two such dirty lines, then miss on every
   read, each with a verify walk, where plain pseudo-LRU would write one dirty
   line back once. No test builds this case (review row V2).
-- STATUS.IDLE can be set one cycle early, because a few single-cycle register
-  loads outside control (the fault registers of the tracker, cache and tree
-  engine, the fall of the tracker's page-busy flag, the MAC share's unlock)
-  do not count as activity.
 - For a fail from `fail_i` the scoreboard holds reads and writes in flight
   to the specification's rule, writes by the first offer of their B. For a
   fail raised inside the block (a tag mismatch or a fatal fault) it takes
