@@ -797,15 +797,16 @@ bits always read 0. Reading the high word without a low read returns the last
 captured value.
 
 STATUS.IDLE is set after 16 consecutive cycles in which no request is
-outstanding and no unit outside control has a register or RAM enable
-active, except that the first of them may hold a single-cycle flag load that
-follows a unit's last counted activity (a unit's fault record, the tracker's
+outstanding and no unit outside control has a register or RAM enable active,
+except that the first of them may hold a single-cycle flag load that follows
+a unit's last counted activity (a unit's fault record, the tracker's
 page-busy flag, the MAC share's unlock, the sequencer's flag for the end of
 reset, a read's tag that reaches the MAC engine in the cycle after a fail
-frees the read's tracker). Two tracker enables do not count in any of the 16 cycles: the load
-of its AR and AW ready flags in the cycle after control opens or closes the
-upstream port (out of reset, and when STATUS.CHANGING rises or falls), and
-its clock while an AR, AW or W beat waits on the upstream port to be taken.
+frees the read's tracker). Two tracker enables do not count in any of the 16
+cycles: the load of its AR and AW ready flags in the cycle after control
+opens or closes the upstream port (out of reset, and when STATUS.CHANGING
+rises or falls), and its clock while an AR, AW or W beat waits on the
+upstream port to be taken.
 ``irq_o`` follows EVENTS and IRQ_ENABLE one cycle later.
 
 Ordering
