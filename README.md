@@ -341,6 +341,10 @@ clocks after reset.
   set without a MAC line, beside two such dirty lines, then miss on every
   read, each with a verify walk, where plain pseudo-LRU would write one dirty
   line back once. No test builds this case (review row V2).
+- No test checks the loads that STATUS.IDLE does not count (specification,
+  Registers) cycle by cycle. The top-level tests read IDLE only after idle
+  spells, through a leave of protected mode and with a B held (`idle`,
+  `idle_wipe`, `idle_b_held`).
 - For a fail from `fail_i` the scoreboard holds reads and writes in flight
   to the specification's rule, writes by the first offer of their B. For a
   fail raised inside the block (a tag mismatch or a fatal fault) it takes
