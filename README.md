@@ -9,14 +9,13 @@ per 4 KiB page, a 7-bit minor per line) and carries a 64-bit GMAC tag. The
 design is hand-written SystemVerilog for one 360 MHz clock on ASAP7.
 
 This is not yet release 1.0. Every feature of the specification is built, and
-the latency, idle and AES-duty targets are met. Sequential reads reach the
-80% target when they start from a cache full of other pages' clean metadata,
-but from one full of other pages' dirty metadata only on five of twelve
-seeds. Under port budgets that
-add up across every unit border, all twelve units meet 2,777 ps (360 MHz) at
-both corners in their layouts. The whole-tracker ordering proof is bounded,
-not unbounded. The known-issues list at the end gives each miss with its
-figure.
+the latency, idle and AES-duty targets are met. Sequential reads reach the 80%
+target when they start from a cache full of other pages' clean metadata, but
+from one full of other pages' dirty metadata only on five of twelve seeds.
+Under port budgets that add up across every unit border, all twelve units meet
+2,777 ps (360 MHz) at both corners in their layouts. The whole-tracker
+ordering proof is bounded, not unbounded. The known-issues list at the end
+gives each miss with its figure.
 
 ```
             APB4      key port   fail_i        irq_o
@@ -153,9 +152,9 @@ slack is the synthesis estimate, before placement):
 
 Synthesis spends spare time on area, so the slack it reports at the stated
 clock says little about the margin of the logic, and the layout at the clock
-is the sign-off. The latest path of the default build runs from the
-downstream RID input into the MAC engine's multiplier. Per unit in the default build (cells and registers, from
-`make synth`):
+is the sign-off. The latest path of the default build runs from the downstream
+RID input into the MAC engine's multiplier. Per unit in the default build
+(cells and registers, from `make synth`):
 
 | Unit | Cells | Registers | Macros |
 | --- | --- | --- | --- |
@@ -267,8 +266,8 @@ other unit is at its default size. The layouts of the request tracker, the
 tree engine and the metadata cache hold the skew of their clock tree to 60 ps
 (see `tools/README.rst`). Without that bound the tree builder placed their
 registers up to 150 ps later than a balanced tree, and every input then
-carried that much more hold padding. The rows come from `make pnr-<unit>`
-with `PNR_CORES` from 2 to 4, one to three units at a time, each at a commit whose
+carried that much more hold padding. The rows come from `make pnr-<unit>` with
+`PNR_CORES` from 2 to 4, one to three units at a time, each at a commit whose
 sources, port times and layout settings it shares with the final code. The
 metadata cache was laid out before a last rewrite of its lookup's way
 selection that changed no logic, and its routed netlist was also proved equal
@@ -312,20 +311,20 @@ clocks after reset.
 - The sequential-read target is missed on most seeds from a cache full of
   other pages' dirty metadata: `throughput_cold` reaches 78.6% to 81.4% on
   its eight seeds (101 to 108: 81.4, 79.5, 79.6, 79.1, 79.2, 80.0, 78.6,
-  79.97) and `throughput_cold_pages` 79.8% to 81.1% on its four (111 to
-  114: 80.4, 81.0, 79.8, 81.1), against 80%. The cache now keeps dirty lines
+  79.97) and `throughput_cold_pages` 79.8% to 81.1% on its four (111 to 114:
+  80.4, 81.0, 79.8, 81.1), against 80%. The cache now keeps dirty lines
   where a clean line other than the set's most recently used one can go,
   prefers a clean MAC line, and takes any clean line when no eviction entry
   is free, which raised these from 74.8% to 78.8%. The rest of the loss lies
   in the stream's first 5,000 or so cycles. Its first pass puts a MAC line
   into each of the 64 sets, and most sets hold only other pages' dirty
-  counter blocks and nodes, so about 50 dirty counter blocks and 10 dirty MAC
-  lines leave. Their update walks keep the four walk slots busy, each for
-  about 330 cycles, the eviction buffer stays full, and a MAC-line miss with
-  no free entry waits at the head of its client's queue and holds up the
-  MAC lookups behind it. After that the stream runs at about 83%, where the
-  32 read trackers, each held for about 154 cycles, set the limit. Tried and
-  dropped, each moving single seeds by 1 to 3 points either way without
+  counter blocks and nodes, so about 50 dirty counter blocks and 10 dirty
+  MAC lines leave. Their update walks keep the four walk slots busy, each
+  for about 330 cycles, the eviction buffer stays full, and a MAC-line miss
+  with no free entry waits at the head of its client's queue and holds up
+  the MAC lookups behind it. After that the stream runs at about 83%, where
+  the 32 read trackers, each held for about 154 cycles, set the limit. Tried
+  and dropped, each moving single seeds by 1 to 3 points either way without
   raising the average: three of the four walk slots for update walks (it
   also hung `tree_progress_oldest_verify`), a threshold of free eviction
   entries for keeping dirty lines, evicting dirty nodes first, keeping
@@ -333,9 +332,10 @@ clocks after reset.
   misses, and taking only spare ways when no entry is free. Evicting dirty
   counter blocks before dirty nodes raised three seeds by 0.5 to 1.6 points,
   but it kept the stream's own nodes on chip through the test's preparation,
-  so the start was not cold and those figures do not count. Letting a miss take its miss register before an entry is free, and
-  copying its victim out later, would remove the queue stall but needs the
-  victim's line, class and level kept per miss register, and was not built.
+  so the start was not cold and those figures do not count. Letting a miss
+  take its miss register before an entry is free, and copying its victim out
+  later, would remove the queue stall but needs the victim's line, class and
+  level kept per miss register, and was not built.
 - A dirty line that is never used again stays in its set as long as the set
   has a spare way. Reads that cycle over three clean counter blocks of one
   set without a MAC line, beside two such dirty lines, then miss on every
@@ -409,12 +409,12 @@ clocks after reset.
   `c_queue_full` needs six queued lines, and at most four were seen. The
   tree engine's `c_node_room_full` needs 16 open node requests. It is hit in
   the tree engine's testbench with the real cache, but at the top level the
-  cache stopped taking requests at two to five. These figures come from a monitor outside the project, on
-  `tree_depth`, `random_region`, `tree_write_stream` and the cover tests, so
-  they cannot be repeated from it, and no one has shown the covers
-  unreachable from the RTL. The memory port's two fail covers
-  (`c_fail_drops_read`, `c_fail_refuses_aw`) are hit at the top level but
-  not in its own testbench.
+  cache stopped taking requests at two to five. These figures come from a
+  monitor outside the project, on `tree_depth`, `random_region`,
+  `tree_write_stream` and the cover tests, so they cannot be repeated from
+  it, and no one has shown the covers unreachable from the RTL. The memory
+  port's two fail covers (`c_fail_drops_read`, `c_fail_refuses_aw`) are hit
+  at the top level but not in its own testbench.
 - The scoreboard's counter-block check expects a page's new major as soon as
   the page's re-encryption starts, while the specification lets a dirty
   counter block of that page reach memory with its old values during the
