@@ -26,6 +26,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # extraction moved some paths by a few picoseconds
 export HOLD_SLACK_MARGIN = 20
 
+# Margins of the timing repair on extracted wires after detailed routing, which the route stage
+# gets under these names because it drops the flow's own margins. The repairs before routing work
+# on estimated wires, which read the metadata cache's late-input paths up to 35 ps better than
+# their extraction. Setup aims 15 ps above zero, because that repair reads most wires by a quick
+# extraction and fill is laid after it.
+export ROUTED_SETUP_MARGIN = 15
+export ROUTED_HOLD_MARGIN = $(HOLD_SLACK_MARGIN)
+
 export CORE_UTILIZATION = 40
 
 # The pad and MAC shares and the top-level glue are a few hundred cells or fewer behind up to
