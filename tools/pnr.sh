@@ -53,13 +53,15 @@ if [[ $unit == bm_req_tracker || $unit == bm_tree_engine || $unit == bm_meta_cac
   flow_vars+=("CTS_ARGS=-sink_clustering_enable -repair_clock_nets -max_skew 60")
 fi
 
-# Stock flow on the router binary, resets timed from placement on. The flow's make must not
+# Stock flow on the router binary, resets timed from placement on, with a timing repair on
+# extracted wires after detailed routing (pnr_routed_repair.tcl). The flow's make must not
 # inherit the jobs, -k or variables of a calling make (make pnr PNR_JOBS=4), which break its order.
 set +e
 env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES nice -n 10 make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
   DESIGN_NAME="$unit" WORK_HOME="$(realpath "$out_dir")/flow" \
   SYNTH_NETLIST_FILES="$(realpath "$synth_dir/$unit.v")" \
-  OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES="$cores" BM_TIME_RESET=1 "${flow_vars[@]}" \
+  OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES="$cores" BM_TIME_RESET=1 \
+  POST_DETAIL_ROUTE_TCL="$root/tools/pnr_routed_repair.tcl" "${flow_vars[@]}" \
   >"$out_dir/flow.log" 2>&1
 status=$?
 set -e
