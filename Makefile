@@ -118,7 +118,7 @@ pnr:
 	@mkdir -p $(BUILD)/pnr
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) -O $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
-	python3 syn/pnr_check.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || status=1; \
+	python3 syn/pnr_check.py --all-units $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || status=1; \
 	exit $$status
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:

@@ -235,6 +235,23 @@ corners. Each unit is synthesized flat, placed and routed by the stock
 OpenROAD flow, checked by `syn/pnr_check.py` and compared with its RTL by the
 equivalence checker.
 
+`syn/pnr_corners.tcl` adds its figures to the flow's final report, and
+`syn/pnr_check.py` fails a unit on any line of it that is missing or that it
+cannot read. Besides negative slack, unrouted nets, router DRC violations and
+the slew and load violations of the final report, it fails a unit where
+
+- a clock is not at 2,777 ps, or `clk_i` is ideal or comes from another pin,
+- a port lacks a minimum or a maximum delay, an endpoint or a register clock
+  is untimed, or the logic holds a combinational loop,
+- no setup or hold path runs through the reset port (`rst_ni`, or `rst_no` in
+  the glue), which the constraints time only on a placed design,
+- the standard cells of a corner are timed at more than one operating point,
+  or WC is not at a lower voltage than BC.
+
+The macros have a single Liberty view, which both corners read. `make pnr` also
+fails unless the units it laid out are exactly those that `rtl/bm_top.sv`
+instantiates.
+
 The port budgets of two neighbouring units add up. Every net between two
 units has a handoff time in `syn/bm.sdc`, counted from the clock edge at the
 units' `clk_i` pins. The driving unit must present the data by that time and
@@ -271,7 +288,8 @@ carried that much more hold padding. The rows come from `make pnr-<unit>` with
 sources, port times and layout settings it shares with the final code. The
 metadata cache was laid out before a last rewrite of its lookup's way
 selection that changed no logic, and its routed netlist was also proved equal
-to the final RTL by the equivalence checker.
+to the final RTL by the equivalence checker. The rows predate the checks of the
+clocks, constraint gaps, reset paths, operating points and unit list above.
 
 | Unit | Cells | Area (um2) | Utilisation | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | WC tree (ps) | BC tree (ps) | Router DRC | Routed nets | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
