@@ -214,8 +214,6 @@ module bm_meta_mshr
 
   logic verify_found;
   logic [MSHR_W-1:0] verify_index;
-  logic [NUM_MSHRS-1:0] verify_grant;
-  logic verify_fire;
   logic [NUM_MSHRS-1:0] verify_passed_q;
   logic verify_retry;
 
@@ -240,25 +238,55 @@ module bm_meta_mshr
   end
 
   logic [NUM_MSHRS-1:0] verify_offer;
+  logic verify_prefer;
+  logic [MSHR_W-1:0] verify_pointer_q;
+  (* keep *) logic [MSHR_W-1:0] verify_pointer_step;
+  logic [NUM_MSHRS-1:0] verify_upper;
+  logic verify_upper_found;
+  logic [MSHR_W-1:0] verify_upper_index;
+  logic [MSHR_W-1:0] verify_any_index;
   logic verify_round_found;
   logic [MSHR_W-1:0] verify_round_index;
-  logic verify_prefer;
 
   assign verify_offer = verify_ready & ~verify_passed_q;
   assign verify_prefer = tree_cache_verify_prefer_valid_i
       && verify_offer[tree_cache_verify_prefer_mshr_i];
 
-  bm_rr_arb #(
-      .NUM_REQS(NUM_MSHRS)
-  ) u_verify_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (verify_offer),
-      .advance_i    (verify_fire && !verify_prefer),
-      .grant_o      (verify_grant),
-      .grant_index_o(verify_round_index),
-      .grant_valid_o(verify_round_found)
-  );
+  // Round from the pointer up, then from the bottom
+  assign verify_upper = verify_offer & ({NUM_MSHRS{1'b1}} << verify_pointer_q);
+
+  always_comb begin
+    verify_upper_found = 1'b0;
+    verify_upper_index = '0;
+    verify_any_index   = '0;
+    for (int m = NUM_MSHRS - 1; m >= 0; m--) begin
+      if (verify_upper[m]) begin
+        verify_upper_found = 1'b1;
+        verify_upper_index = MSHR_W'(m);
+      end
+      if (verify_offer[m]) begin
+        verify_any_index = MSHR_W'(m);
+      end
+    end
+  end
+
+  assign verify_round_found = |verify_offer;
+  assign verify_round_index = verify_upper_found ? verify_upper_index : verify_any_index;
+
+  // The tree engine's ready comes late, behind the hold buffers of its input, so the pointer's
+  // next value is settled without it and the ready only picks it. For that the round is written
+  // out here rather than taken from bm_rr_arb, and the step is kept so that synthesis does not
+  // merge the ready back into its logic.
+  assign verify_pointer_step = !verify_round_found || verify_prefer ? verify_pointer_q
+      : (verify_round_index == MSHR_W'(NUM_MSHRS - 1)) ? '0 : verify_round_index + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verify_pointer_q <= '0;
+    end else if (tree_cache_verify_ready_i) begin
+      verify_pointer_q <= verify_pointer_step;
+    end
+  end
 
   assign verify_found = verify_prefer || verify_round_found;
   assign verify_index = verify_prefer ? tree_cache_verify_prefer_mshr_i : verify_round_index;
@@ -266,10 +294,6 @@ module bm_meta_mshr
   assign cache_tree_verify_valid_o = verify_found;
   assign cache_tree_verify_line_o = line_q[verify_index];
   assign cache_tree_verify_mshr_o = verify_index;
-  assign verify_fire = verify_found && tree_cache_verify_ready_i;
-
-  logic unused_verify_grant;
-  assign unused_verify_grant = ^verify_grant;
 
   // Take-back moves, one at a time
 
@@ -342,40 +366,54 @@ module bm_meta_mshr
     logic alloc_here;
     logic ar_here;
     logic move_here;
-    logic verify_here;
+    (* keep *) logic offer_here;
     logic last_beat_here;
     logic move_done_here;
     logic install_here;
     logic release_here;
     logic copy_done_here;
+    (* keep *) mshr_state_e next_held;
+    mshr_state_e next_taken;
 
     assign alloc_here = alloc_valid_i && (free_index_o == MSHR_W'(m));
     assign ar_here = ar_issue && (ar_index == MSHR_W'(m));
     assign move_here = move_start_o && (move_index == MSHR_W'(m));
-    assign verify_here = verify_fire && (verify_index == MSHR_W'(m));
+    assign offer_here = verify_found && (verify_index == MSHR_W'(m)) && !flush_i;
     assign last_beat_here = fill_valid_q && fill_last_q && (fill_mshr_q == MSHR_W'(m));
     assign move_done_here = move_done_valid_i && (move_done_mshr_i == MSHR_W'(m));
     assign install_here = install_valid_i && (install_index_i == MSHR_W'(m));
     assign release_here = release_valid_i && (release_index_i == MSHR_W'(m));
     assign copy_done_here = copy_done_valid_i && (copy_entry_q[m] == copy_done_entry_i);
 
+    // Next state with the offer not taken
+    always_comb begin
+      next_held = state_q[m];
+      if (flush_i) begin
+        next_held = MSHR_FREE;
+      end else begin
+        unique case (state_q[m])
+          MSHR_FREE:   if (alloc_here) next_held = MSHR_PREP;
+          MSHR_PREP:   if (prep_clear[m]) next_held = MSHR_READY;
+          MSHR_READY:  if (ar_here || move_here) next_held = MSHR_FETCH;
+          MSHR_FETCH:  if (last_beat_here || move_done_here) next_held = MSHR_DONE;
+          MSHR_DONE: begin
+            if (install_here) next_held = install_free_i ? MSHR_FREE : MSHR_REPLAY;
+          end
+          MSHR_REPLAY: if (release_here) next_held = MSHR_FREE;
+          default:     next_held = MSHR_FREE;
+        endcase
+      end
+    end
+
+    // Next state with the offer taken. The late ready only picks one of the two, and the keep
+    // attributes stop synthesis from merging it back into the state logic.
+    assign next_taken = offer_here ? MSHR_FETCH : next_held;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         state_q[m] <= MSHR_FREE;
-      end else if (flush_i) begin
-        state_q[m] <= MSHR_FREE;
       end else begin
-        unique case (state_q[m])
-          MSHR_FREE:   if (alloc_here) state_q[m] <= MSHR_PREP;
-          MSHR_PREP:   if (prep_clear[m]) state_q[m] <= MSHR_READY;
-          MSHR_READY:  if (ar_here || move_here || verify_here) state_q[m] <= MSHR_FETCH;
-          MSHR_FETCH:  if (last_beat_here || move_done_here) state_q[m] <= MSHR_DONE;
-          MSHR_DONE: begin
-            if (install_here) state_q[m] <= install_free_i ? MSHR_FREE : MSHR_REPLAY;
-          end
-          MSHR_REPLAY: if (release_here) state_q[m] <= MSHR_FREE;
-          default:     state_q[m] <= MSHR_FREE;
-        endcase
+        state_q[m] <= tree_cache_verify_ready_i ? next_taken : next_held;
       end
     end
 
