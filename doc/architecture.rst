@@ -310,6 +310,18 @@ cycle are registered separately and combined in the request's first cycle in
 the stage, because a forward flag computed from the decision in the load
 cycle was the latest path of the cache.
 
+The tree engine's readies for the update offer and the verify offer arrive
+late in the cycle, and the hold buffers at those inputs delay them further.
+Every register that they reach (the eviction entries' states, the walk's
+entry, row and flags, the miss registers' states and the verify round's
+pointer) therefore gets its next value for a taken and for a refused offer
+from early signals alone, and the ready only selects between the two in front
+of the register. Both values are kept as nets, so that synthesis does not
+merge the ready back into the logic before them. The verify round is written
+out in the miss registers rather than taken from the shared round-robin
+arbiter, which takes its advance as an input and so puts the ready in front of
+the logic of its pointer.
+
 In its layout at 2,777 ps (``make pnr-bm_meta_cache``) the cache has 66,589
 cells and meets setup at the slow corner with 7 ps to spare, and the tree
 engine (``make pnr-bm_tree_engine``) has 63,383 cells and 24 ps. The path

@@ -455,7 +455,6 @@ module bm_meta_evict
   logic [NUM_EVICT_ENTRIES-1:0] walk_beaten;
   logic walk_found;
   logic [ENTRY_W-1:0] walk_next;
-  logic walk_start;
   logic walk_active_q;
   logic [ENTRY_W-1:0] walk_entry_q;
   logic [BEAT_W-1:0] walk_row_q;
@@ -544,7 +543,6 @@ module bm_meta_evict
   assign cache_tree_update_line_o = line_q[walk_next];
   assign cache_tree_update_level_o = level_q[walk_next];
   assign cache_tree_update_entry_o = walk_next;
-  assign walk_start = cache_tree_update_valid_o && tree_cache_update_ready_i;
 
   assign walk_read = walk_active_q && !walk_reads_done_q && !w_read && !move_read
       && !(w_valid_q && !w_fire);
@@ -552,37 +550,54 @@ module bm_meta_evict
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_active_q <= 1'b0;
-      walk_reads_done_q <= 1'b0;
       walk_beat_q <= 1'b0;
     end else if (flush_i) begin
-      walk_active_q <= 1'b0;
-      walk_reads_done_q <= 1'b0;
       walk_beat_q <= 1'b0;
-    end else begin
-      if (walk_start || walk_stream_done) begin
-        walk_active_q <= walk_start;
-      end
-      if (walk_start || (walk_read && walk_row_q == LAST_ROW)) begin
-        walk_reads_done_q <= !walk_start;
-      end
-      if (walk_read || walk_beat_q) begin
-        walk_beat_q <= walk_read;
-      end
+    end else if (walk_read || walk_beat_q) begin
+      walk_beat_q <= walk_read;
     end
   end
 
+  // The tree engine's ready comes late in the cycle, and the hold buffers at the input delay it
+  // further. Every register behind it therefore gets its next value for a taken and for a refused
+  // offer from early signals alone, and the ready only chooses between the two. Both values are
+  // kept as nets, so that synthesis does not fold the ready back into the logic in front of them.
+  (* keep *) logic walk_active_held;
+  (* keep *) logic walk_active_taken;
+  (* keep *) logic walk_reads_done_held;
+  (* keep *) logic walk_reads_done_taken;
+  (* keep *) logic [BEAT_W-1:0] walk_row_held;
+  (* keep *) logic [BEAT_W-1:0] walk_row_taken;
+  (* keep *) logic [ENTRY_W-1:0] walk_entry_taken;
+
+  assign walk_active_held = !flush_i && walk_active_q && !walk_stream_done;
+  assign walk_active_taken = !flush_i && (walk_found || (walk_active_q && !walk_stream_done));
+  assign walk_reads_done_held = !flush_i && (walk_reads_done_q
+      || (walk_read && walk_row_q == LAST_ROW));
+  assign walk_reads_done_taken = walk_reads_done_held && !walk_found;
+  assign walk_row_held = walk_read ? walk_row_q + 1'b1 : walk_row_q;
+  assign walk_row_taken = walk_found ? '0 : walk_row_held;
+  assign walk_entry_taken = walk_found ? walk_next : walk_entry_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      walk_active_q <= 1'b0;
+      walk_reads_done_q <= 1'b0;
       walk_row_q <= '0;
-    end else if (walk_start || walk_read) begin
-      walk_row_q <= walk_start ? '0 : walk_row_q + 1'b1;
+    end else if (tree_cache_update_ready_i) begin
+      walk_active_q <= walk_active_taken;
+      walk_reads_done_q <= walk_reads_done_taken;
+      walk_row_q <= walk_row_taken;
+    end else begin
+      walk_active_q <= walk_active_held;
+      walk_reads_done_q <= walk_reads_done_held;
+      walk_row_q <= walk_row_held;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (walk_start) begin
-      walk_entry_q <= walk_next;
+    if (tree_cache_update_ready_i) begin
+      walk_entry_q <= walk_entry_taken;
     end
   end
 
@@ -609,10 +624,12 @@ module bm_meta_evict
     logic b_done_here;
     logic cancel_here;
     logic move_done_here;
-    logic walk_here;
+    logic offer_here;
     logic walk_done_here;
+    (* keep *) evict_state_e state_held;
+    (* keep *) evict_state_e state_taken;
 
-    assign walk_here = walk_start && (walk_next == ENTRY_W'(e));
+    assign offer_here = walk_found && (walk_next == ENTRY_W'(e));
     assign walk_done_here = tree_cache_update_done_i && (tree_cache_update_entry_i == ENTRY_W'(e));
     assign alloc_here = alloc_valid_i && (alloc_index == ENTRY_W'(e));
     assign take_here = take_valid_i && (take_index_i == ENTRY_W'(e));
@@ -622,54 +639,62 @@ module bm_meta_evict
     assign cancel_here = wb_cancel && (wb_entry_q == ENTRY_W'(e));
     assign move_done_here = move_finish && (move_entry_q == ENTRY_W'(e));
 
+    // Next state if the offer is refused
+    always_comb begin
+      state_held = state_q[e];
+      unique case (state_q[e])
+        EVICT_FREE:  if (alloc_here) state_held = EVICT_COPY;
+        EVICT_COPY: begin
+          if (copy_done_here) begin
+            state_held = (cls_q[e] == META_CLASS_MAC) ? EVICT_QUEUED : EVICT_WALK_WAIT;
+          end
+        end
+        EVICT_WALK_WAIT: begin
+          if (take_here) begin
+            state_held = EVICT_TAKE;
+          end else if (fail_i) begin
+            state_held = EVICT_FREE;
+          end
+        end
+        EVICT_WALK: begin
+          if (walk_done_here) begin
+            state_held = tree_cache_update_drop_i ? EVICT_FREE : EVICT_WALKED;
+          end
+        end
+        EVICT_QUEUED: begin
+          if (take_here) begin
+            state_held = EVICT_TAKE;
+          end else if (wb_here) begin
+            state_held = EVICT_WRITE;
+          end else if (fail_i) begin
+            state_held = EVICT_FREE;
+          end
+        end
+        // The tree already holds this content, so it goes to memory before any later change
+        EVICT_WALKED: begin
+          if (wb_here) begin
+            state_held = EVICT_WRITE;
+          end else if (fail_i) begin
+            state_held = EVICT_FREE;
+          end
+        end
+        EVICT_WRITE: if (b_done_here || cancel_here) state_held = EVICT_FREE;
+        EVICT_TAKE:  if (move_done_here) state_held = EVICT_FREE;
+        default:     state_held = EVICT_FREE;
+      endcase
+      if (flush_i) begin
+        state_held = EVICT_FREE;
+      end
+    end
+
+    // Only a waiting entry is offered, and a take-back in the same cycle wins over the walk
+    assign state_taken = (offer_here && !take_here && !flush_i) ? EVICT_WALK : state_held;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         state_q[e] <= EVICT_FREE;
-      end else if (flush_i) begin
-        state_q[e] <= EVICT_FREE;
       end else begin
-        unique case (state_q[e])
-          EVICT_FREE:  if (alloc_here) state_q[e] <= EVICT_COPY;
-          EVICT_COPY: begin
-            if (copy_done_here) begin
-              state_q[e] <= (cls_q[e] == META_CLASS_MAC) ? EVICT_QUEUED : EVICT_WALK_WAIT;
-            end
-          end
-          EVICT_WALK_WAIT: begin
-            if (take_here) begin
-              state_q[e] <= EVICT_TAKE;
-            end else if (walk_here) begin
-              state_q[e] <= EVICT_WALK;
-            end else if (fail_i) begin
-              state_q[e] <= EVICT_FREE;
-            end
-          end
-          EVICT_WALK: begin
-            if (walk_done_here) begin
-              state_q[e] <= tree_cache_update_drop_i ? EVICT_FREE : EVICT_WALKED;
-            end
-          end
-          EVICT_QUEUED: begin
-            if (take_here) begin
-              state_q[e] <= EVICT_TAKE;
-            end else if (wb_here) begin
-              state_q[e] <= EVICT_WRITE;
-            end else if (fail_i) begin
-              state_q[e] <= EVICT_FREE;
-            end
-          end
-          // The tree already holds this content, so it goes to memory before any later change
-          EVICT_WALKED: begin
-            if (wb_here) begin
-              state_q[e] <= EVICT_WRITE;
-            end else if (fail_i) begin
-              state_q[e] <= EVICT_FREE;
-            end
-          end
-          EVICT_WRITE: if (b_done_here || cancel_here) state_q[e] <= EVICT_FREE;
-          EVICT_TAKE:  if (move_done_here) state_q[e] <= EVICT_FREE;
-          default:     state_q[e] <= EVICT_FREE;
-        endcase
+        state_q[e] <= tree_cache_update_ready_i ? state_taken : state_held;
       end
     end
 
