@@ -148,7 +148,7 @@ slack is the synthesis estimate, before placement):
 
 | Build | Cells | Registers | Worst setup slack | Make target |
 | --- | --- | --- | --- | --- |
-| whole default build (16 KiB cache) | 335,976 | 58,308 | +95 ps | `make synth` |
+| whole default build (16 KiB cache) | 335,872 | 58,308 | +50 ps | `make synth` |
 
 Synthesis spends spare time on area, so the slack it reports at the stated
 clock says little about the margin of the logic, and the layout at the clock
@@ -158,17 +158,17 @@ RID input into the MAC engine's multiplier. Per unit in the default build
 
 | Unit | Cells | Registers | Macros |
 | --- | --- | --- | --- |
-| request tracker | 86,596 | 15,702 | 18 fakeregfile_64x64 |
+| request tracker | 86,252 | 15,702 | 18 fakeregfile_64x64 |
 | MAC engine | 65,346 | 8,395 | |
-| tree engine | 46,749 | 9,799 | 4 fakeregfile_64x64 |
-| metadata cache | 49,008 | 12,452 | 4 fakeram_256x128, 2 fakeregfile_64x64 |
-| pad engine | 35,670 | 2,932 | |
-| sequencer | 15,780 | 3,425 | |
-| counter manager | 12,048 | 2,300 | |
-| memory port | 10,284 | 2,227 | |
-| control | 3,429 | 1,046 | |
-| MAC and pad shares, glue | 110 | 30 | |
-| top level | 10,956 | 0 | |
+| tree engine | 46,898 | 9,799 | 4 fakeregfile_64x64 |
+| metadata cache | 49,240 | 12,452 | 4 fakeram_256x128, 2 fakeregfile_64x64 |
+| pad engine | 35,458 | 2,932 | |
+| sequencer | 15,796 | 3,425 | |
+| counter manager | 11,957 | 2,300 | |
+| memory port | 10,385 | 2,227 | |
+| control | 3,497 | 1,046 | |
+| MAC and pad shares, glue | 109 | 30 | |
+| top level | 10,934 | 0 | |
 
 The top level holds only wiring and a small glue unit (`bm_top_glue`: the
 reset synchronizer, the busy and idle inputs of control and the MAC
