@@ -322,13 +322,14 @@ out in the miss registers rather than taken from the shared round-robin
 arbiter, which takes its advance as an input and so puts the ready in front of
 the logic of its pointer.
 
-In its layout at 2,777 ps (``make pnr-bm_meta_cache``) the cache has 66,589
-cells and meets setup at the slow corner with 7 ps to spare, and the tree
-engine (``make pnr-bm_tree_engine``) has 63,383 cells and 24 ps. The path
+In its layout at 2,777 ps (``make pnr-bm_meta_cache``) the cache has 66,209
+cells and meets setup at the slow corner with 17 ps to spare, after the
+flow's repair on extracted wires (it leaves routing 9.9 ps short), and the
+tree engine (``make pnr-bm_tree_engine``) has 63,383 cells and 24 ps. The path
 from the eviction buffer's offer to the launcher's take crosses the two
 units, so ``make synth`` times it with the whole block: there the cache has
-49,008 cells, the tree engine 46,749 (9,799 registers), and the block meets
-2,777 ps with 95 ps to spare by the synthesis estimate.
+49,240 cells, the tree engine 46,898 (9,799 registers), and the block meets
+2,777 ps with 50 ps to spare by the synthesis estimate.
 
 Replays and installs do not read the tag RAM, because they act on the way
 their miss register already holds. Beside each tag the

@@ -283,13 +283,24 @@ other unit is at its default size. The layouts of the request tracker, the
 tree engine and the metadata cache hold the skew of their clock tree to 60 ps
 (see `tools/README.rst`). Without that bound the tree builder placed their
 registers up to 150 ps later than a balanced tree, and every input then
-carried that much more hold padding. The rows come from `make pnr-<unit>` with
-`PNR_CORES` from 2 to 4, one to three units at a time, each at a commit whose
-sources, port times and layout settings it shares with the final code. The
-metadata cache was laid out before a last rewrite of its lookup's way
-selection that changed no logic, and its routed netlist was also proved equal
-to the final RTL by the equivalence checker. The rows predate the checks of the
-clocks, constraint gaps, reset paths, operating points and unit list above.
+carried that much more hold padding.
+
+After detailed routing the flow repairs timing once more on extracted wires,
+aiming at 15 ps of setup slack and 20 ps of hold slack (`syn/config.mk`), and
+checks the repaired routes for design rules again. The repairs before it work
+on estimated wires, which read the metadata cache's late-input paths up to
+35 ps better than the extraction: the cache passed them and still missed
+setup by 17 ps, so `make pnr` failed. The two tree-engine readies that the
+cache takes late (the update and the verify offer's) now select the next
+state last in front of each register they reach (see
+`doc/architecture.rst`). At the final code the cache left routing 9.9 ps
+short and the repair brought it to +17 ps. The repair rounds of the MAC
+share gained too little and were undone, so it stays at +9 ps, under the
+15 ps aim but positive; every other unit left routing at or above its
+figure below, and the repair changed nothing there.
+
+The rows come from one plain `make synth` and `make pnr` (one unit at a time,
+2 threads) on a clean checkout of the final code.
 
 | Unit | Cells | Area (um2) | Utilisation | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | WC tree (ps) | BC tree (ps) | Router DRC | Routed nets | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -302,7 +313,7 @@ clocks, constraint gaps, reset paths, operating points and unit list above.
 | glue | 63 | 5 | 9.4% | +31 | +56 | +93 | +21 | 17 to 20 | 9 to 10 | 0 | 84 of 84 | proved |
 | pad engine | 37,206 | 4,919 | 42.3% | +335 | +71 | +423 | +33 | 190 to 213 | 104 to 118 | 0 | 37,439 of 37,439 | proved |
 | MAC engine | 75,377 | 10,293 | 44.0% | +87 | +50 | +421 | +25 | 230 to 264 | 122 to 151 | 0 | 76,054 of 76,054 | proved |
-| metadata cache | 66,589 | 14,991 | 43.9% | +7 | +54 | +116 | +34 | 266 to 292 | 145 to 164 | 0 | 68,262 of 68,262 | proved |
+| metadata cache | 66,209 | 14,998 | 44.1% | +17 | +67 | +118 | +34 | 252 to 285 | 140 to 162 | 0 | 67,882 of 67,882 | proved |
 | tree engine | 63,383 | 9,273 | 46.4% | +24 | +61 | +176 | +32 | 226 to 280 | 129 to 160 | 0 | 65,377 of 65,377 | proved |
 | request tracker (8 read trackers) | 118,436 | 17,538 | 47.0% | +61 | +61 | +186 | +21 | 283 to 332 | 159 to 191 | 0 | 120,430 of 120,430 | proved |
 
@@ -325,7 +336,15 @@ clocks after reset.
   the hold repair pads nearly every input of the deep units (about 20,000
   hold buffers in the request tracker). A hold handoff that counted the
   driving unit's own shortest clock tree would remove most of them, but it
-  changes every unit's budget and was not tried.
+  changes every unit's budget and was not tried. The repair also pads some
+  paths twice: in the metadata cache one client payload bit carried 14 hold
+  buffers (430 ps) where about 250 ps meets hold, and kept 267 ps of hold
+  slack. On the late inputs this padding costs setup time.
+- The metadata cache meets setup only through the timing repair after
+  detailed routing: at the final code it leaves routing 9.9 ps short at WC
+  and ends at +17 ps. The late-select of the tree engine's readies keeps its
+  selecting nets with keep attributes, without which synthesis merged the
+  readies back into the state logic.
 - The sequential-read target is missed on most seeds from a cache full of
   other pages' dirty metadata: `throughput_cold` reaches 78.6% to 81.4% on
   its eight seeds (101 to 108: 81.4, 79.5, 79.6, 79.1, 79.2, 80.0, 78.6,
